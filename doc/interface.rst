@@ -1,0 +1,153 @@
+==============================
+Rabaul-LCC Interface
+==============================
+
+1. Ports
+========
+
+The top ``rbl_lcc_top`` and both build wrappers have the ports below. All
+are synchronous to ``i_clk``.
+
+=====================  ====  ==========  ===============================================
+Port                   Dir   Width       Function
+=====================  ====  ==========  ===============================================
+i_clk                  in    1           clock, 80 MHz
+i_rst_n                in    1           synchronous reset, active low
+i_s_axis_tvalid        in    1           input beat valid
+o_s_axis_tready        out   1           input beat ready
+i_s_axis_tdata         in    40          eight signed 5-bit LLRs
+i_s_axis_tuser         in    TAG_W       frame tag, sampled on the first beat
+i_s_axis_tlast         in    1           last beat of the frame
+o_m_axis_tvalid        out   1           output beat valid
+i_m_axis_tready        in    1           output beat ready
+o_m_axis_tdata         out   16          symbol or status
+o_m_axis_tuser         out   TAG_W       frame tag, on every beat of the word
+o_m_axis_tlast         out   1           status beat
+i_psel                 in    1           APB4 select
+i_penable              in    1           APB4 enable
+i_pwrite               in    1           APB4 write
+i_paddr                in    12          APB4 byte address
+i_pwdata               in    32          APB4 write data
+i_pstrb                in    4           APB4 byte strobes
+i_pprot                in    3           APB4 protection, ignored
+o_prdata               out   32          APB4 read data
+o_pready               out   1           APB4 ready
+o_pslverr              out   1           APB4 error
+=====================  ====  ==========  ===============================================
+
+A transfer on either stream takes place in a cycle in which valid and ready
+are both high. The input stream never has to hold data stable on its own
+account, and the output stream keeps tdata, tuser and tlast stable while
+tvalid is high and tready is low.
+
+2. Input stream
+===============
+
+One beat carries one symbol. Lane b of tdata (bits 5b+4 .. 5b) is the signed
+two's-complement LLR of symbol bit b. A frame is N_s beats, from the first
+transmitted symbol (p = 255 - N_s, e = N_s - 1) to the last (e = 0), with
+tlast on the last. N_s is the value of the N_s register sampled with the
+first beat, and the ETA register is sampled in the same cycle. The first beat
+accepted after reset, and the first beat after a frame has ended, start a
+frame.
+
+A frame whose tlast comes at beat i < N_s - 1 is completed by the block with
+N_s - 1 - i symbols whose LLRs are all zero (hard value zero, reliability
+zero, LRB 0), one per cycle with tready low. A frame with no tlast on beat
+N_s - 1 ends at that beat, and the following beats up to and including the
+next beat with tlast are accepted and dropped. Both cases set the length-error
+flag of the word, and the word is decoded and output as usual.
+
+The beat that completes a frame (beat N_s - 1, or an earlier beat with tlast)
+is accepted no sooner than ADMIT_PERIOD cycles after the beat that completed
+the previous frame. tready is also low at a first beat while no word slot is
+free.
+
+3. Output stream
+================
+
+Each word leaves as N_s symbol beats in transmission order followed by one
+status beat with tlast. Words leave in the order their first beats were
+accepted. A symbol beat carries the output symbol in tdata[7:0], and
+tdata[15:8] is zero. Every beat of a word carries the word's tag in tuser.
+
+The status beat is laid out as shown below.
+
+========  ===========  ===================================================
+Bits      Field        Meaning
+========  ===========  ===================================================
+0         success      a vector was selected and every syndrome of c is zero
+1         fallback     not success, and the symbols are the hard decisions
+2         len_err      the frame had a length error
+3         selected     some test vector qualified
+7:4       vector       index v of the selected vector, zero when none
+15:8      count        real positions where the output differs from the hard
+                       decision, zero on fallback
+========  ===========  ===================================================
+
+The flip mask of vector v is v XOR (v >> 1).
+
+4. Registers
+============
+
+The APB4 slave has no wait states. Out of reset, o_pready is high in the
+access phase of every transfer, and o_prdata and o_pslverr are valid in that
+cycle. A write updates only the bytes whose strobe is set, and the range
+checks below apply to the value after the strobes are merged. i_pprot is
+ignored. The register map is given below.
+
+=======  ==============  ====  ==============  ================================================
+Offset   Name            Type  Reset           Fields
+=======  ==============  ====  ==============  ================================================
+0x000    ETA             RW    ETA_MAX         [3:0] flipped positions, 0 .. ETA_MAX
+0x004    NS              RW    255             [7:0] shortened length N_s, NSYM+1 .. 255
+0x008    SNAPSHOT        WO    0               [0] write 1 to copy all counters to the shadows
+0x00C    STATUS          RO    1               [0] idle, [7:4] words in flight
+0x010    BUILD_CODE      RO    build           [7:0] NSYM, [11:8] ETA_MAX, [23:16] FCR
+0x014    BUILD_FIELD     RO    build           [8:0] FIELD_POLY
+0x020    FRAMES_IN       RO    0               frames whose completing beat was accepted
+0x024    FRAMES_OUT      RO    0               status beats transferred
+0x028    SUCCESSES       RO    0               status beats with success
+0x02C    FALLBACKS       RO    0               status beats with fallback
+0x030    CORRECTED       RO    0               sum of the count field of status beats
+0x034    LEN_ERRORS      RO    0               status beats with len_err
+0x040    SHADOW_0 .. 5   RO    0               snapshot of 0x020 .. 0x034, same order
+=======  ==============  ====  ==============  ================================================
+
+Unused bits read as zero. A read of SNAPSHOT returns zero. Counters are 32
+bits wide and wrap. They are cleared only by reset. Words in flight counts
+words whose first beat was accepted and whose status beat was not yet
+transferred, and idle is set when it is zero.
+
+An access completes with o_pslverr high and changes nothing in these cases:
+
+* a write of ETA above ETA_MAX,
+* a write of NS outside NSYM+1 .. 255,
+* a write to a read-only register,
+* a read or write of an unmapped offset (read data zero).
+
+5. Meetings on one resource
+===========================
+
+Where two requests meet in one cycle the outcome is fixed as listed below.
+
+==================================================  =============================================
+Meeting in one cycle                                Outcome
+==================================================  =============================================
+ETA or NS write and the first beat of a frame       the frame uses the value before the write
+SNAPSHOT write and a counter increment              the shadow gets the value before the
+                                                    increment, and the increment appears in
+                                                    the live counter and the next snapshot
+Counter read and its increment                      the read returns the value before the
+                                                    increment
+Completing input beat and a status beat             both counters increment
+==================================================  =============================================
+
+6. Reset
+========
+
+The block has one reset, which clears every word in flight, the counters and
+the registers. In every cycle in which i_rst_n is low, o_s_axis_tready,
+o_m_axis_tvalid and o_pready are low, so no port accepts or offers a
+transfer. In the first cycle after i_rst_n has been sampled high, the input
+stream may accept a first beat and an APB access completes normally.

@@ -1,0 +1,18 @@
+rbl_gf_pkg.sv
+rbl_types_pkg.sv
+rbl_gf_mul.sv
+rbl_chien_cell.sv
+rbl_ram_sp.sv
+rbl_word_buf.sv
+rbl_sorter.sv
+rbl_ingest.sv
+rbl_reencoder.sv
+rbl_interp.sv
+rbl_select.sv
+rbl_gf_inv.sv
+rbl_recover.sv
+rbl_outcheck.sv
+rbl_slot_sched.sv
+rbl_apb_regs.sv
+rbl_ctrl.sv
+rbl_lcc_top.sv

@@ -1,0 +1,2 @@
+-F rbl_core.f
+rbl_lcc_255_223.sv
