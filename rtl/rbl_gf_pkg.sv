@@ -13,6 +13,9 @@ package rbl_gf_pkg;
   typedef logic [GF_W-1:0] gf_t;
   typedef logic [GF_W:0]   gf_poly_t;
 
+  // register stages of rbl_gf_inv, input to output
+  localparam int GF_INV_STAGES = 4;
+
   // ---------------------------------------------------------------------------
   // Multiplication
   // ---------------------------------------------------------------------------
