@@ -7,6 +7,7 @@ rbl_word_buf.sv
 rbl_sorter.sv
 rbl_ingest.sv
 rbl_reencoder.sv
+rbl_interp_stream.sv
 rbl_interp.sv
 rbl_select.sv
 rbl_gf_inv.sv

@@ -245,6 +245,7 @@ module rbl_lcc_top
   // ---------------------------------------------------------------------------
   // Stage 3: interpolation and selection
   // ---------------------------------------------------------------------------
+  logic interp_done;
   logic vec_valid;
   logic vec_ready;
   vec_t vec_index;
@@ -267,7 +268,7 @@ module rbl_lcc_top
     .i_rst_n      (i_rst_n),
     .i_start      (interp_start),
     .i_eta        (interp_eta),
-    .o_done       (),
+    .o_done       (interp_done),
     .i_point_x    (reenc_point_x),
     .i_point_beta (reenc_point_beta),
     .i_flip_beta  (reenc_flip_beta),
@@ -376,6 +377,22 @@ module rbl_lcc_top
   a_out_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axis_tvalid && !i_m_axis_tready |=> o_m_axis_tvalid
       && $stable(o_m_axis_tdata) && $stable(o_m_axis_tuser) && $stable(o_m_axis_tlast));
+
+  // interpolation ends before selection counts its last vector
+  logic interp_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      interp_pending_r <= 1'b0;
+    end else if (interp_start) begin
+      interp_pending_r <= 1'b1;
+    end else if (interp_done) begin
+      interp_pending_r <= 1'b0;
+    end
+  end
+
+  a_interp_before_select : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    select_done |-> !interp_pending_r);
 
   a_success_not_fallback : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axis_tvalid && o_m_axis_tlast |->
