@@ -1,0 +1,8 @@
+# =============================================================================
+# conftest.py : model import path for the self-checks
+# =============================================================================
+
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))

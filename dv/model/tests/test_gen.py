@@ -1,0 +1,113 @@
+# =============================================================================
+# test_gen.py : generator files, determinism and failure exit
+# =============================================================================
+
+import json
+import os
+import subprocess
+import sys
+
+from decoder import STATUS_COUNT_LSB, STATUS_VEC_LSB
+from gen import generate
+
+GEN = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "gen.py")
+
+CASE = {
+    "build": "255_239",
+    "fcr": 0,
+    "field_poly": "0x11D",
+    "seed": 31,
+    "words": [
+        {"kind": "clean", "count": 2},
+        {"kind": "errors", "count": 3, "eta": 1, "n_s": 60},
+        {"kind": "len_early", "count": 1, "short_by": 5},
+        {"kind": "len_late", "count": 1, "extra": 2},
+        {"kind": "undecodable", "count": 1},
+    ],
+}
+
+
+def test_same_seed_same_files():
+    assert generate(CASE) == generate(CASE)
+    other = dict(CASE, seed=32)
+    assert generate(other) != generate(CASE)
+
+
+def test_expected_file_is_consistent():
+    stim, expected = generate(CASE)
+    assert [line for line in stim if line.startswith("C")] == ["C 3 255", "C 1 60", "C 3 255"]
+    beats = [line.split() for line in stim if line.startswith("B")]
+    assert all(len(fields[1]) == 10 and len(fields[2]) == 2 for fields in beats)
+    assert sum(int(fields[3]) for fields in beats) == 8
+
+    words = []
+    for line in expected:
+        fields = line.split()
+        if fields[0] == "W":
+            words.append({"fields": fields, "beats": []})
+        elif fields[0] == "O":
+            words[-1]["beats"].append(fields)
+    assert len(words) == 8
+    successes = fallbacks = corrected = length_errors = 0
+    for index, word in enumerate(words):
+        fields = word["fields"]
+        n_s = int(fields[2])
+        assert int(fields[1]) == index
+        assert len(fields[6]) == 2 * n_s
+        assert len(fields[7].split(",")) == 16
+        assert len(word["beats"]) == n_s + 1
+        assert all(beat[2] == f"{index:02X}" for beat in word["beats"])
+        assert [beat[3] for beat in word["beats"]] == ["0"] * n_s + ["1"]
+        status = int(word["beats"][-1][1], 16)
+        assert status & 1 == int(fields[3])
+        assert (status >> 1) & 1 == 1 - int(fields[3])
+        assert (status >> 3) & 1 == int(fields[4])
+        assert (status >> STATUS_VEC_LSB) & 0xF == int(fields[5])
+        symbols = [int(beat[1], 16) for beat in word["beats"][:-1]]
+        hard = [int(fields[6][2 * k:2 * k + 2], 16) for k in range(n_s)]
+        assert (status >> STATUS_COUNT_LSB) == sum(a != b for a, b in zip(symbols, hard))
+        assert (fields[8] == "-") == (fields[4] == "0")
+        successes += status & 1
+        fallbacks += (status >> 1) & 1
+        corrected += status >> STATUS_COUNT_LSB
+        length_errors += (status >> 2) & 1
+    assert length_errors == 2
+    assert expected[-1] == f"K 8 8 {successes} {fallbacks} {corrected} {length_errors}"
+
+
+def test_impossible_case_exits_nonzero(tmp_path):
+    case = dict(CASE, words=[{"kind": "flip_only", "count": 1, "eta": 0}])
+    path = tmp_path / "bad.json"
+    path.write_text(json.dumps(case))
+    run = subprocess.run([sys.executable, GEN, "--case", str(path), "--out", str(tmp_path / "bad")],
+                         capture_output=True, text=True)
+    assert run.returncode != 0
+    assert not (tmp_path / "bad.exp").exists()
+
+
+def test_cli_writes_both_files(tmp_path):
+    path = tmp_path / "case.json"
+    path.write_text(json.dumps(CASE))
+    run = subprocess.run([sys.executable, GEN, "--case", str(path), "--out", str(tmp_path / "out" / "case")],
+                         capture_output=True, text=True)
+    assert run.returncode == 0, run.stderr
+    stim = (tmp_path / "out" / "case.stim").read_text().splitlines()
+    expected = (tmp_path / "out" / "case.exp").read_text().splitlines()
+    assert (stim, expected) == generate(CASE)
+
+
+def test_reedsolo_check_catches_a_wrong_word():
+    import numpy as np
+
+    from decoder import Code, decode_llr
+    from gen import reedsolo_check
+    from words import WordMaker, kind_errors, kind_flip_only
+
+    code = Code("255_239", 0)
+    maker = WordMaker(code, np.random.default_rng(41))
+    drafts = [kind_errors(maker, 255, 3, {"errors": 4}), kind_flip_only(maker, 255, 3, {"target_rank": 0})]
+    result = decode_llr(code, np.array([draft.llr for draft in drafts]), 255, 3)
+    assert result.vector[1] != 0
+    assert reedsolo_check(code, result, lambda text: None) == 0
+    result.output[:, 100] ^= 1
+    assert reedsolo_check(code, result, lambda text: None) == 2
