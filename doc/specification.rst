@@ -331,13 +331,22 @@ Output streaming                     N_s + 1 beats        N_s + 1 beats
 ADMIT_PERIOD                         360                  960
 ===================================  ===================  ===================
 
-Interpolation takes NSYM forward steps and 2^ETA - 1 unified iterations. With
-two coefficients per cycle an iteration takes ceil((d_x + 1) / 2) + P cycles,
-where d_x is the largest x-degree of the four coefficient polynomials that
-the iteration reads and P <= 6 is the iteration pipeline depth. Selection has
-L = ceil(255 / (NSYM/2 + 1 + P)) lanes (17 and 12 at P = 6), so it counts one
-vector within the shortest unified iteration. The worst case is an
-error-free word at ETA_MAX, where one polynomial grows to w(x).
+Interpolation takes NSYM forward steps and 2^ETA - 1 unified iterations.
+Two coefficients of each polynomial are processed per cycle, and an iteration
+takes ceil((d_x + 1) / 2) + P cycles with P = 5, where d_x = max(w_0, w_1) + 1
+bounds the x-degree of the four coefficient polynomials that the iteration
+reads. The evaluations for the next iteration are formed while the updated
+coefficients are written, so iterations follow each other without a gap. The
+worst case is an error-free word at ETA_MAX, where one polynomial grows to
+w(x). Forward step s then takes ceil((s + 2) / 2) + 5 cycles and a unified
+iteration at most NSYM/2 + 6. The last vector is then offered one cycle
+after the sum of the iteration lengths, at most 259 cycles after the start
+for RS(255,239) and 779 for RS(255,223). Selection has
+L = ceil(255 / (NSYM/2 + 7)) lanes (17 and 12) and finishes
+ceil(255 / L) + 4 cycles after the last hand-over, 278 and 805 cycles in all
+against budgets of 340 and 960. A unified iteration with balanced weights
+takes only ceil((NSYM/2 + 2) / 2) + 5 cycles (10 and 14), which is less than
+one selection count, so the interpolator then waits on the one-vector queue.
 
 The rated throughput and latency hold while the sink is ready on a random 75%
 of cycles (RS(255,239)) or 40% (RS(255,223)). A word needs N_s + 1 output

@@ -1,0 +1,354 @@
+// =============================================================================
+// rbl_interp_tb.sv : interpolator unit test against model vectors
+// =============================================================================
+
+module rbl_interp_tb
+  import rbl_gf_pkg::*;
+  import rbl_types_pkg::*;
+#(
+  parameter int NSYM    = 16,
+  parameter int ETA_MAX = 3
+);
+
+  localparam int T = NSYM / 2;
+  localparam int FLIP_N = (ETA_MAX > 0) ? ETA_MAX : 1;
+  localparam int VECTORS = 1 << ETA_MAX;
+  localparam gf_poly_t FIELD_POLY = 9'h11D;
+  localparam int P = 5;
+  // encoding of ST_HOLD in the interpolator's state register
+  localparam int HOLD_STATE = 3;
+
+  // Stage 3 budget less the selection tail after the last hand-over
+  localparam int SELECT_LANES = (CODE_N + T + 6) / (T + 7);
+  localparam int SELECT_TAIL = (CODE_N + SELECT_LANES - 1) / SELECT_LANES + 4;
+  localparam int STAGE_BUDGET = (NSYM == 16) ? 340 : 960;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+
+  logic start;
+  eta_t eta;
+  logic done;
+  gf_t  point_x   [  NSYM];
+  gf_t  point_beta[  NSYM];
+  gf_t  flip_beta [FLIP_N];
+  gf_t  w_in      [NSYM+1];
+  logic vec_valid;
+  logic vec_ready;
+  vec_t vec_index;
+  logic vec_last;
+  gf_t  vec_q0    [   T+1];
+  gf_t  vec_q1    [   T+1];
+  gf_t  w_out     [NSYM+1];
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  rbl_interp #(
+    .NSYM      (NSYM),
+    .ETA_MAX   (ETA_MAX),
+    .FIELD_POLY(FIELD_POLY)
+  ) u_dut (
+    .i_clk       (clk),
+    .i_rst_n     (rst_n),
+    .i_start     (start),
+    .i_eta       (eta),
+    .o_done      (done),
+    .i_point_x   (point_x),
+    .i_point_beta(point_beta),
+    .i_flip_beta (flip_beta),
+    .i_w         (w_in),
+    .o_vec_valid (vec_valid),
+    .i_vec_ready (vec_ready),
+    .o_vec_index (vec_index),
+    .o_vec_last  (vec_last),
+    .o_vec_q0    (vec_q0),
+    .o_vec_q1    (vec_q1),
+    .o_w         (w_out)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Word record
+  // ---------------------------------------------------------------------------
+  int  word_eta;
+  int  word_timed;
+  gf_t word_x          [   NSYM];
+  gf_t word_beta       [   NSYM];
+  gf_t word_flip       [ FLIP_N];
+  gf_t word_w          [ NSYM+1];
+  gf_t expect_q0       [VECTORS] [T+1];
+  gf_t expect_q1       [VECTORS] [T+1];
+  int  expect_top      [VECTORS];
+
+  int  fd;
+  int  errors;
+  int  vectors_checked;
+  int  ready_percent;
+  int  resets;
+  int  hold_cycles;
+  int  reset_word;
+  int  error_free_last;
+  int  longest_word;
+
+  function automatic int read_hex();
+    int value;
+    if ($fscanf(fd, "%h", value) != 1) begin
+      $fatal(1, "stimulus file ended early");
+    end
+    return value;
+  endfunction
+
+  task automatic read_word();
+    int weight0;
+    int weight1;
+
+    word_eta   = read_hex();
+    word_timed = read_hex();
+    foreach (word_x[i]) word_x[i] = gf_t'(read_hex());
+    foreach (word_beta[i]) word_beta[i] = gf_t'(read_hex());
+    foreach (word_flip[i]) word_flip[i] = gf_t'(read_hex());
+    foreach (word_w[i]) word_w[i] = gf_t'(read_hex());
+    for (int v = 0; v < (1 << word_eta); v++) begin
+      for (int j = 0; j <= T; j++) expect_q0[v][j] = gf_t'(read_hex());
+      for (int j = 0; j <= T; j++) expect_q1[v][j] = gf_t'(read_hex());
+      // weights are written plus one
+      weight0 = read_hex() - 1;
+      weight1 = read_hex() - 1;
+      expect_top[v] = (weight0 > weight1) ? weight0 : weight1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks on one handed-over vector
+  // ---------------------------------------------------------------------------
+  function automatic gf_t poly_eval(input gf_t coef[T+1], input gf_t x);
+    gf_t acc;
+    acc = 8'h00;
+    for (int j = T; j >= 0; j--) acc = gf_mul(acc, x, FIELD_POLY) ^ coef[j];
+    return acc;
+  endfunction
+
+  task automatic check_vector(input int v);
+    int  mask;
+    gf_t y;
+    gf_t value;
+
+    if (int'(vec_index) != v || vec_last != (v == (1 << word_eta) - 1)) begin
+      $display("ERROR: vector %0d: index %0d last %0d", v, vec_index, vec_last);
+      errors++;
+    end
+
+    for (int j = 0; j <= T; j++) begin
+      if (vec_q0[j] != expect_q0[v][j] || vec_q1[j] != expect_q1[v][j]) begin
+        $display("ERROR: vector %0d coefficient %0d: q0 %02x (model %02x) q1 %02x (model %02x)", v,
+                 j, vec_q0[j], expect_q0[v][j], vec_q1[j], expect_q1[v][j]);
+        errors++;
+      end
+    end
+
+    if (vec_q0[T] != 8'h00) begin
+      $display("ERROR: vector %0d: q0 reaches degree t", v);
+      errors++;
+    end
+
+    // interpolation property on the points of this vector
+    mask = v ^ (v >> 1);
+    for (int r = 0; r < NSYM; r++) begin
+      y = word_beta[r];
+      if (r < FLIP_N && r < word_eta && mask[r]) y = word_flip[r];
+      value = gf_mul(poly_eval(vec_q1, word_x[r]), y, FIELD_POLY) ^ poly_eval(vec_q0, word_x[r]);
+      if (value != 8'h00) begin
+        $display("ERROR: vector %0d does not vanish at rank %0d", v, r);
+        errors++;
+      end
+    end
+    vectors_checked++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle counts
+  // ---------------------------------------------------------------------------
+  // In an error-free word one polynomial grows to w(x) while the other stays y,
+  // so forward step s reads ceil((s + 2) / 2) pairs. A unified iteration reads
+  // ceil((d_x + 1) / 2) pairs with d_x one above the larger weight.
+  function automatic int error_free_cycles();
+    int cycles;
+    cycles = 1;
+    for (int s = 0; s < NSYM; s++) cycles += (s + 3) / 2 + P;
+    for (int v = 1; v < (1 << word_eta); v++) cycles += (expect_top[v-1] + 3) / 2 + P;
+    return cycles;
+  endfunction
+
+  function automatic int worst_cycles(input int eta_value);
+    int cycles;
+    cycles = 1;
+    for (int s = 0; s < NSYM; s++) cycles += (s + 3) / 2 + P;
+    cycles += ((1 << eta_value) - 1) * (T + 1 + P);
+    return cycles;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sink ready
+  // ---------------------------------------------------------------------------
+  logic ready_always;
+
+  always @(posedge clk) begin
+    vec_ready <= ready_always || ($urandom_range(99) < ready_percent);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  task automatic run_word(input int word, output logic aborted);
+    int cycle;
+    int v;
+
+    aborted = 1'b0;
+    ready_always = (word_timed != 0);
+    case ($urandom_range(
+      3
+    ))
+      0: ready_percent = 100;
+      1: ready_percent = 15;
+      default: ready_percent = 70;
+    endcase
+    eta = eta_t'(word_eta);
+    point_x = word_x;
+    point_beta = word_beta;
+    flip_beta = word_flip;
+    w_in = word_w;
+    start = 1'b1;
+    @(posedge clk);
+    #1;
+    start = 1'b0;
+    cycle = 0;
+    v = 0;
+
+    // Signals are sampled 1 ns after the edge, so a handshake seen here
+    // completes at the next edge.
+    while (v < (1 << word_eta)) begin
+      if (word == reset_word && resets == 0 && v == (1 << word_eta) / 2 && cycle > 40) begin
+        rst_n = 1'b0;
+        repeat (3) begin
+          @(posedge clk);
+          #1;
+          if (vec_valid || done) begin
+            $display("ERROR: vector valid or done during reset");
+            errors++;
+          end
+        end
+        rst_n = 1'b1;
+        resets++;
+        aborted = 1'b1;
+        return;
+      end
+      if (vec_valid && vec_last && word_timed != 0 && error_free_last == 0) begin
+        error_free_last = cycle;
+        if (cycle != error_free_cycles()) begin
+          $display("ERROR: error-free word: last vector after %0d cycles, expected %0d", cycle,
+                   error_free_cycles());
+          errors++;
+        end
+        if (cycle > worst_cycles(
+            word_eta
+          ) || worst_cycles(
+            ETA_MAX
+          ) + SELECT_TAIL > STAGE_BUDGET) begin
+          $display("ERROR: stage budget %0d exceeded", STAGE_BUDGET);
+          errors++;
+        end
+      end
+      if (int'(u_dut.state_r) == HOLD_STATE) hold_cycles++;
+      if (vec_valid && vec_ready) begin
+        check_vector(v);
+        v++;
+      end
+      if (done) begin
+        $display("ERROR: word %0d: done before the last vector", word);
+        errors++;
+      end
+      @(posedge clk);
+      #1;
+      cycle++;
+      if (cycle > 20 * STAGE_BUDGET) begin
+        $fatal(1, "word %0d hangs after %0d vectors", word, v);
+      end
+    end
+
+    if (!done) begin
+      $display("ERROR: word %0d: no done pulse after the last vector", word);
+      errors++;
+    end
+    if (w_out != word_w) begin
+      $display("ERROR: word %0d: w not held", word);
+      errors++;
+    end
+    if (cycle > longest_word) longest_word = cycle;
+  endtask
+
+  initial begin
+    string path;
+    int    words;
+    int    gap;
+    logic  aborted;
+
+    if (!$value$plusargs("vectors=%s", path)) $fatal(1, "+vectors=<file> missing");
+    if (!$value$plusargs("reset_word=%d", reset_word)) reset_word = 7;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    words = read_hex();
+
+    errors = 0;
+    resets = 0;
+    hold_cycles = 0;
+    vectors_checked = 0;
+    error_free_last = 0;
+    longest_word = 0;
+    ready_always = 1'b0;
+    start = 1'b0;
+    rst_n = 1'b0;
+    eta = '0;
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    for (int word = 0; word < words; word++) begin
+      read_word();
+      run_word(word, aborted);
+      if (aborted) begin
+        run_word(word, aborted);
+      end
+      gap = $urandom_range(3);
+      repeat (gap) begin
+        @(posedge clk);
+        #1;
+      end
+    end
+
+    $display("interp NSYM=%0d: %0d words, %0d vectors checked, %0d errors", NSYM, words,
+             vectors_checked, errors);
+    $display(
+      "error-free word at ETA %0d: last vector after %0d cycles, worst case %0d, with selection %0d of %0d",
+      ETA_MAX, error_free_last, worst_cycles(ETA_MAX), worst_cycles(ETA_MAX) + SELECT_TAIL,
+      STAGE_BUDGET);
+    $display("longest word with sink backpressure: %0d cycles, %0d cycles held, %0d resets",
+             longest_word, hold_cycles, resets);
+    if (words > reset_word && resets == 0) begin
+      $display("ERROR: reset in mid-word never applied");
+      errors++;
+    end
+    if (hold_cycles == 0 || error_free_last == 0) begin
+      $display("ERROR: hand-over stall or error-free word not exercised");
+      errors++;
+    end
+    if (errors != 0 || vectors_checked == 0) begin
+      $fatal(1, "FAIL");
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
