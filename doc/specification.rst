@@ -256,7 +256,8 @@ Stages 2, 3 and 4 share one hand-off protocol with rbl_slot_sched. A one-cycle
 ``i_start`` pulse starts a unit, and the unit copies what it needs from the
 result ports of the previous stage in that cycle. The unit answers with a
 one-cycle ``o_done`` pulse. Its result ports are stable from ``o_done`` until
-its next ``i_start``. A start never arrives while the unit is busy.
+its next ``i_start``. A start never arrives while the unit is busy, and it
+may arrive in the cycle of the unit's own ``o_done``.
 
 Each stage is IDLE, BUSY or HELD (done, result not yet copied). The scheduler
 starts stage k+1 when stage k is HELD and stage k+1 is IDLE, and stage 4 also
@@ -273,8 +274,9 @@ Hand-off    Content
 1 to 2      syndromes S_0 .. S_NSYM-1, R-bar as (e, LRB) in rank order
 2 to 3      points (alpha^e, beta_e) in rank order, beta' of ranks
             0 .. ETA_MAX-1, coefficients w_0 .. w_NSYM
-3 to 4      q0 and q1 of the selected vector (t+1 coefficients each), the
-            selected flag and vector index, and w passed through
+3 to 4      q0 and q1 of the selected vector (t+1 coefficients each, zero
+            when none is selected), the selected flag and vector index, and
+            w passed through
 4 to 5      {c_e, r_e} in the output buffer and the word's status
 ==========  ===============================================================
 
