@@ -1,0 +1,309 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : build the testbench and run the top-level cases
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import hashlib
+import json
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT        = Path(__file__).resolve().parents[1]
+CASE_DIR    = ROOT / "dv" / "tests" / "cases"
+KNOWN_FILE  = ROOT / "dv" / "tests" / "known_failures.txt"
+TB_LIST     = ROOT / "dv" / "tb" / "rbl_tb.f"
+GENERATOR   = ROOT / "dv" / "model" / "gen.py"
+BUILDS      = ("255_239", "255_223")
+POLY        = 0x11D
+BUILD_LIMIT = 1800
+GEN_LIMIT   = 600
+SIM_LIMIT   = 600
+
+SIM_ARGS = ["+verilator+rand+reset+2"]
+
+# The C++ model is compiled at -O1, which halves the build time of the default
+# -Os. The runs are short, so the build dominates.
+VERILATOR_ARGS = [
+    "--binary", "-j", "2", "--output-split", "20000",
+    "--timing", "--assert",
+    "--x-initial", "unique", "--x-assign", "unique",
+    "--timescale", "1ns/1ps",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--top-module", "rbl_tb_top",
+    "-MAKEFLAGS", "OPT_FAST=-O1",
+]
+
+FAILURE_LINE = re.compile(r"^(ERROR|MISMATCH|gen:)|^(\[\d+\] )?%(Error|Fatal)")
+
+SUMMARY_PATTERNS = (
+    ("latency", re.compile(r"latency max (\d+)")),
+    ("period", re.compile(r"throughput ([\d.]+) cycles per word")),
+    ("interp", re.compile(r"error-free at ETA_MAX max (-?\d+)")),
+)
+
+
+def number(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+# =============================================================================
+# Cases
+# =============================================================================
+class Case:
+    def __init__(self, path):
+        self.path = path
+        self.name = path.stem
+        with open(path) as handle:
+            data = json.load(handle)
+        bench = data.get("tb", {})
+        self.build = str(data["build"])
+        self.fcr = number(data.get("fcr", 0))
+        self.field_poly = number(data.get("field_poly", POLY))
+        self.seed = number(bench.get("seed", data.get("seed", 1)))
+        self.plusargs = list(bench.get("plusargs", []))
+        self.timeout = number(bench.get("timeout_s", SIM_LIMIT))
+        if self.build not in BUILDS:
+            raise ValueError(f"unknown build {self.build}")
+
+    @property
+    def variant(self):
+        name = self.build
+        if self.fcr != 0:
+            name += f"_fcr{self.fcr}"
+        if self.field_poly != POLY:
+            name += f"_poly{self.field_poly:03x}"
+        return name
+
+
+def load_known():
+    known = {}
+    if KNOWN_FILE.exists():
+        for line in KNOWN_FILE.read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+# =============================================================================
+# Verilator build
+# =============================================================================
+def list_sources(file_list, seen=None):
+    seen = [] if seen is None else seen
+    for line in file_list.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-F") or line.startswith("-f"):
+            list_sources(file_list.parent / line[2:].strip(), seen)
+        elif not line.startswith("-") and not line.startswith("+"):
+            seen.append(file_list.parent / line)
+    return seen
+
+
+def build_model(variant, case, build_dir):
+    folder = build_dir / variant
+    obj = folder / "obj"
+    binary = obj / "Vrbl_tb_top"
+    rtl_list = ROOT / "rtl" / f"rbl_lcc_{case.build}.f"
+    command = ["verilator", *VERILATOR_ARGS,
+               f"-DRBL_BUILD_{case.build}",
+               f"-GFCR={case.fcr}", f"-GFIELD_POLY={case.field_poly}",
+               "-Irtl", "-F", str(rtl_list.relative_to(ROOT)),
+               "-F", str(TB_LIST.relative_to(ROOT)),
+               "-Mdir", str(obj)]
+    folder.mkdir(parents=True, exist_ok=True)
+
+    # Rebuild only when a source or the command changed
+    try:
+        sources = list_sources(rtl_list) + list_sources(TB_LIST)
+        digest = hashlib.sha256(" ".join(command).encode())
+        for source in sources:
+            digest.update(source.read_bytes())
+        stamp = digest.hexdigest()
+    except OSError as error:
+        return None, f"source missing: {error.filename}"
+    stamp_file = folder / "build.stamp"
+    if binary.exists() and stamp_file.exists() and stamp_file.read_text() == stamp:
+        return binary, "up to date"
+
+    stamp_file.unlink(missing_ok=True)
+    log = folder / "build.log"
+    start = time.time()
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=BUILD_LIMIT)
+    except subprocess.TimeoutExpired:
+        return None, f"build timed out after {BUILD_LIMIT} s"
+    except FileNotFoundError:
+        return None, "verilator not found"
+    if result.returncode != 0 or not binary.exists():
+        errors = [line for line in log.read_text(errors="replace").splitlines()
+                  if line.startswith("%Error")]
+        first = errors[0] if errors else f"exit code {result.returncode}"
+        return None, f"build failed ({first}), see {log}"
+    stamp_file.write_text(stamp)
+    return binary, f"built in {time.time() - start:.0f} s"
+
+
+# =============================================================================
+# One case
+# =============================================================================
+def first_failure(text):
+    for line in text.splitlines():
+        if FAILURE_LINE.search(line):
+            return line.strip()
+    return None
+
+
+def run_case(case, binary, build_dir):
+    folder = build_dir / case.variant
+    prefix = folder / case.name
+    start = time.time()
+
+    if not GENERATOR.exists():
+        return False, "generator dv/model/gen.py not found", {}
+    try:
+        gen = subprocess.run([sys.executable, str(GENERATOR), "--case", str(case.path),
+                              "--out", str(prefix)], cwd=ROOT, capture_output=True, text=True,
+                             timeout=GEN_LIMIT)
+    except subprocess.TimeoutExpired:
+        return False, f"generator timed out after {GEN_LIMIT} s", {}
+    Path(f"{prefix}.gen.log").write_text(gen.stdout + gen.stderr)
+    if gen.returncode != 0:
+        lines = gen.stderr.strip().splitlines()
+        message = first_failure(gen.stderr) or (lines[-1] if lines else f"exit code {gen.returncode}")
+        return False, f"generator failed: {message}", {}
+    gen_time = time.time() - start
+
+    command = [str(binary), f"+stim={prefix}.stim", f"+exp={prefix}.exp",
+               f"+seed={case.seed}", f"+verilator+seed+{case.seed}", *SIM_ARGS, *case.plusargs]
+    log = Path(f"{prefix}.log")
+    try:
+        sim = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                             timeout=case.timeout)
+        output = sim.stdout + sim.stderr
+        code = sim.returncode
+    except subprocess.TimeoutExpired as error:
+        output = error.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        output += f"\nsimulation timed out after {case.timeout} s\n"
+        code = None
+    log.write_text(" ".join(command) + "\n" + output)
+
+    metrics = {"gen": f"{gen_time:.0f}s", "sim": f"{time.time() - start - gen_time:.0f}s"}
+    for key, pattern in SUMMARY_PATTERNS:
+        match = pattern.search(output)
+        if match:
+            metrics[key] = match.group(1)
+
+    if code is None:
+        return False, f"simulation timed out after {case.timeout} s", metrics
+    if code == 0 and "TEST PASSED" in output:
+        return True, "", metrics
+    return False, first_failure(output) or f"simulation exit code {code}", metrics
+
+
+# =============================================================================
+# Main
+# =============================================================================
+def select_cases(args):
+    cases = []
+    broken = []
+    for path in sorted(CASE_DIR.glob("*.json")):
+        try:
+            cases.append(Case(path))
+        except (KeyError, TypeError, ValueError, AttributeError) as error:
+            broken.append((path.stem, f"case file unreadable: {error}"))
+    if args.build:
+        cases = [case for case in cases if case.build in args.build]
+    if args.case:
+        wanted = set(args.case)
+        missing = wanted - {case.name for case in cases} - {name for name, _ in broken}
+        cases = [case for case in cases if case.name in wanted]
+        broken = [item for item in broken if item[0] in wanted]
+        broken += [(name, "no such case") for name in sorted(missing)]
+    if not cases and not broken:
+        broken.append(("(none)", "no case selected"))
+    return cases, broken
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the top-level testbench cases.")
+    parser.add_argument("--build-dir", default="build/test", help="folder for models and logs")
+    parser.add_argument("--build", choices=BUILDS, action="append", help="select a build")
+    parser.add_argument("--case", action="append", help="select a case by name")
+    parser.add_argument("--jobs", type=int, default=2, help="cases run in parallel")
+    args = parser.parse_args()
+
+    build_dir = Path(args.build_dir)
+    if not build_dir.is_absolute():
+        build_dir = ROOT / build_dir
+
+    cases, broken = select_cases(args)
+
+    known = load_known()
+    results = {}
+    for name, reason in broken:
+        results[name] = (False, reason, {})
+
+    # One model per build variant
+    binaries = {}
+    for case in cases:
+        if case.variant in binaries:
+            continue
+        binary, message = build_model(case.variant, case, build_dir)
+        print(f"BUILD {case.variant}: {message}", flush=True)
+        binaries[case.variant] = binary
+
+    def report(name):
+        passed, reason, metrics = results[name]
+        verdict = "PASS" if passed else ("FAIL (known)" if name in known else "FAIL")
+        line = " ".join([verdict, name] + [f"{key} {value}" for key, value in metrics.items()])
+        print(line if passed else f"{line} : {reason}", flush=True)
+
+    for name in sorted(results):
+        report(name)
+
+    runnable = []
+    for case in cases:
+        if binaries[case.variant] is None:
+            results[case.name] = (False, f"model {case.variant} did not build", {})
+            report(case.name)
+        else:
+            runnable.append(case)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_case, case, binaries[case.variant], build_dir): case
+                   for case in runnable}
+        for future in concurrent.futures.as_completed(futures):
+            case = futures[future]
+            try:
+                results[case.name] = future.result()
+            except Exception as error:  # a crashed case is a failure, the others still run
+                results[case.name] = (False, f"runner error: {error}", {})
+            report(case.name)
+
+    passed = sum(1 for result in results.values() if result[0])
+    failed = len(results) - passed
+    unexpected = [name for name, result in results.items() if not result[0] and name not in known]
+    for name in sorted(results):
+        if results[name][0] and name in known:
+            print(f"NOTE {name} passes but is listed as a known failure")
+    if failed > len(unexpected):
+        print(f"{failed - len(unexpected)} of the failures are known failures")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

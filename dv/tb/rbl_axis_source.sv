@@ -1,0 +1,84 @@
+// =============================================================================
+// rbl_axis_source.sv : AXI4-Stream source bus-functional model
+// =============================================================================
+
+// Every task starts and returns one time unit after a rising edge, the drive
+// point. Handshakes are sampled at the falling edge before the edge that
+// completes them.
+module rbl_axis_source
+  import rbl_tb_pkg::*;
+#(
+  parameter int DATA_W = 40,
+  parameter int TAG_W  = 8
+) (
+  input  logic              i_clk,
+  input  int unsigned       i_cycle,
+  output logic              o_tvalid,
+  input  logic              i_tready,
+  output logic [DATA_W-1:0] o_tdata,
+  output logic [TAG_W-1:0]  o_tuser,
+  output logic              o_tlast
+);
+
+  int gap_pct = 0;
+  int gap_max = 4;
+
+  initial begin
+    o_tvalid = 1'b0;
+    o_tdata  = '0;
+    o_tuser  = '0;
+    o_tlast  = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  task automatic set_gaps(input int pct, input int longest);
+    gap_pct = pct;
+    gap_max = longest;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Beats
+  // ---------------------------------------------------------------------------
+  task automatic idle(input int cycles);
+    o_tvalid = 1'b0;
+    repeat (cycles) begin
+      @(posedge i_clk);
+      #1;
+    end
+  endtask
+
+  // Drives a beat and returns at once, for beats that must not be taken
+  task automatic offer(input logic [DATA_W-1:0] data, input logic [TAG_W-1:0] user,
+                       input logic last);
+    o_tvalid = 1'b1;
+    o_tdata  = data;
+    o_tuser  = user;
+    o_tlast  = last;
+  endtask
+
+  task automatic send(input logic [DATA_W-1:0] data, input logic [TAG_W-1:0] user, input logic last,
+                      output int unsigned cycle);
+    if (gap_pct > 0 && $urandom_range(99) < gap_pct) idle($urandom_range(gap_max, 1));
+
+    o_tvalid = 1'b1;
+    o_tdata  = data;
+    o_tuser  = user;
+    o_tlast  = last;
+    forever begin
+      @(negedge i_clk);
+      if (i_tready) break;
+      @(posedge i_clk);
+      #1;
+    end
+    cycle = i_cycle;
+
+    @(posedge i_clk);
+    #1;
+    o_tvalid = 1'b0;
+    o_tdata  = {DATA_W{1'bx}};
+    o_tlast  = 1'bx;
+  endtask
+
+endmodule

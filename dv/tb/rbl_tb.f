@@ -1,0 +1,6 @@
+rbl_tb_pkg.sv
+rbl_axis_source.sv
+rbl_axis_sink.sv
+rbl_apb_master.sv
+rbl_scoreboard.sv
+rbl_tb_top.sv
