@@ -1,0 +1,301 @@
+// =============================================================================
+// rbl_apb_regs.sv : APB4 register file and word counters
+// =============================================================================
+
+module rbl_apb_regs
+  import rbl_gf_pkg::*;
+  import rbl_types_pkg::*;
+#(
+  parameter int       NSYM       = 16,
+  parameter int       ETA_MAX    = 3,
+  parameter int       FCR        = 0,
+  parameter gf_poly_t FIELD_POLY = 9'h11D
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  input  logic                  i_psel,
+  input  logic                  i_penable,
+  input  logic                  i_pwrite,
+  input  logic [APB_ADDR_W-1:0] i_paddr,
+  input  logic [APB_DATA_W-1:0] i_pwdata,
+  input  logic [           3:0] i_pstrb,
+  input  logic [           2:0] i_pprot,
+  output logic [APB_DATA_W-1:0] o_prdata,
+  output logic                  o_pready,
+  output logic                  o_pslverr,
+
+  output eta_t o_cfg_eta,
+  output ns_t  o_cfg_n_s,
+
+  input logic   i_word_start,
+  input logic   i_frame_in,
+  input logic   i_word_out,
+  input logic   i_word_success,
+  input logic   i_word_fallback,
+  input logic   i_word_len_err,
+  input count_t i_word_count
+);
+
+  // ---------------------------------------------------------------------------
+  // Register layout
+  // ---------------------------------------------------------------------------
+  localparam int BYTE_LANES = APB_DATA_W / 8;
+  localparam int IN_FLIGHT_W = 4;
+  localparam int IN_FLIGHT_MAX = SLOT_COUNT + OUT_SLOT_COUNT;
+  localparam int NS_MIN = NSYM + 1;
+  localparam int NS_MAX = CODE_N;
+
+  localparam int STATUS_IDLE_BIT = 0;
+  localparam int STATUS_IN_FLIGHT_LSB = 4;
+  localparam int BUILD_ETA_MAX_LSB = 8;
+  localparam int BUILD_FCR_LSB = 16;
+  localparam int SNAPSHOT_BIT = 0;
+
+  localparam logic [APB_DATA_W-1:0] BUILD_CODE_VALUE =
+      (APB_DATA_W'(FCR) << BUILD_FCR_LSB)
+    | (APB_DATA_W'(ETA_MAX) << BUILD_ETA_MAX_LSB)
+    | APB_DATA_W'(NSYM);
+  localparam logic [APB_DATA_W-1:0] BUILD_FIELD_VALUE = APB_DATA_W'(FIELD_POLY);
+
+  function automatic logic [APB_ADDR_W-1:0] counter_address(input logic [APB_ADDR_W-1:0] base,
+                                                            input int index);
+    return base + APB_ADDR_W'(BYTE_LANES * index);
+  endfunction
+
+  if (ETA_MAX >= (1 << ETA_W)) begin : g_bad_eta_w
+    $error("ETA_MAX does not fit eta_t");
+  end
+  if (IN_FLIGHT_MAX >= (1 << IN_FLIGHT_W)) begin : g_bad_in_flight_w
+    $error("words in flight do not fit the STATUS field");
+  end
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  eta_t                   eta_r;
+  eta_t                   eta_nxt;
+  ns_t                    n_s_r;
+  ns_t                    n_s_nxt;
+  logic [IN_FLIGHT_W-1:0] in_flight_r;
+  logic [IN_FLIGHT_W-1:0] in_flight_nxt;
+  logic [ APB_DATA_W-1:0] counter_r     [COUNTER_COUNT];
+  logic [ APB_DATA_W-1:0] counter_nxt   [COUNTER_COUNT];
+  logic [ APB_DATA_W-1:0] shadow_r      [COUNTER_COUNT];
+  logic [ APB_DATA_W-1:0] shadow_nxt    [COUNTER_COUNT];
+  logic [ APB_DATA_W-1:0] increment     [COUNTER_COUNT];
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+  logic                   access;
+  logic                   write_access;
+  logic                   read_access;
+  logic                   hit_eta;
+  logic                   hit_n_s;
+  logic                   hit_snapshot;
+  logic                   mapped;
+  logic                   writable;
+  logic [ APB_DATA_W-1:0] read_data;
+
+  assign access       = i_rst_n && i_psel && i_penable;
+  assign write_access = access && i_pwrite;
+  assign read_access  = access && !i_pwrite;
+
+  assign hit_eta      = i_paddr == REG_ETA;
+  assign hit_n_s      = i_paddr == REG_NS;
+  assign hit_snapshot = i_paddr == REG_SNAPSHOT;
+  assign writable     = hit_eta || hit_n_s || hit_snapshot;
+
+  always_comb begin
+    mapped    = 1'b1;
+    read_data = '0;
+    case (i_paddr)
+      REG_ETA:         read_data = APB_DATA_W'(eta_r);
+      REG_NS:          read_data = APB_DATA_W'(n_s_r);
+      REG_SNAPSHOT:    read_data = '0;
+      REG_STATUS: begin
+        read_data[STATUS_IDLE_BIT]                   = in_flight_r == '0;
+        read_data[STATUS_IN_FLIGHT_LSB+:IN_FLIGHT_W] = in_flight_r;
+      end
+      REG_BUILD_CODE:  read_data = BUILD_CODE_VALUE;
+      REG_BUILD_FIELD: read_data = BUILD_FIELD_VALUE;
+      default: begin
+        mapped = 1'b0;
+        for (int index = 0; index < COUNTER_COUNT; index++) begin
+          if (i_paddr == counter_address(REG_COUNT_BASE, index)) begin
+            mapped    = 1'b1;
+            read_data = counter_r[index];
+          end
+          if (i_paddr == counter_address(REG_SHADOW_BASE, index)) begin
+            mapped    = 1'b1;
+            read_data = shadow_r[index];
+          end
+        end
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Writes and range checks
+  // ---------------------------------------------------------------------------
+  // The range checks look at the whole merged word, so a set bit above the
+  // field is refused like any other value out of range.
+  logic [APB_DATA_W-1:0] merge_base;
+  logic [APB_DATA_W-1:0] merged;
+  logic                  range_error;
+  logic                  write_error;
+  logic                  write_ok;
+  logic                  snapshot;
+
+  always_comb begin
+    merge_base = '0;
+    if (hit_eta) merge_base = APB_DATA_W'(eta_r);
+    if (hit_n_s) merge_base = APB_DATA_W'(n_s_r);
+
+    for (int lane = 0; lane < BYTE_LANES; lane++) begin
+      merged[lane*8+:8] = i_pstrb[lane] ? i_pwdata[lane*8+:8] : merge_base[lane*8+:8];
+    end
+  end
+
+  assign range_error = (hit_eta && merged > APB_DATA_W'(ETA_MAX))
+                    || (hit_n_s && (merged < APB_DATA_W'(NS_MIN) || merged > APB_DATA_W'(NS_MAX)));
+  assign write_error = !writable || range_error;
+  assign write_ok = write_access && !write_error;
+  assign snapshot = write_ok && hit_snapshot && merged[SNAPSHOT_BIT];
+
+  always_comb begin
+    eta_nxt = eta_r;
+    n_s_nxt = n_s_r;
+    if (write_ok && hit_eta) eta_nxt = eta_t'(merged);
+    if (write_ok && hit_n_s) n_s_nxt = ns_t'(merged);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counters, shadows and words in flight
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    increment[CNT_FRAMES_IN]  = APB_DATA_W'(i_frame_in);
+    increment[CNT_FRAMES_OUT] = APB_DATA_W'(i_word_out);
+    increment[CNT_SUCCESSES]  = APB_DATA_W'(i_word_out && i_word_success);
+    increment[CNT_FALLBACKS]  = APB_DATA_W'(i_word_out && i_word_fallback);
+    increment[CNT_CORRECTED]  = i_word_out ? APB_DATA_W'(i_word_count) : '0;
+    increment[CNT_LEN_ERRORS] = APB_DATA_W'(i_word_out && i_word_len_err);
+  end
+
+  // A snapshot copies the registered counters, so an increment in the same
+  // cycle lands in the live counter only.
+  always_comb begin
+    for (int index = 0; index < COUNTER_COUNT; index++) begin
+      counter_nxt[index] = counter_r[index] + increment[index];
+      shadow_nxt[index]  = snapshot ? counter_r[index] : shadow_r[index];
+    end
+  end
+
+  always_comb begin
+    in_flight_nxt = in_flight_r;
+    if (i_word_start && !i_word_out) in_flight_nxt = in_flight_r + 1'b1;
+    if (!i_word_start && i_word_out) in_flight_nxt = in_flight_r - 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eta_r       <= eta_t'(ETA_MAX);
+      n_s_r       <= ns_t'(NS_MAX);
+      in_flight_r <= '0;
+      for (int index = 0; index < COUNTER_COUNT; index++) begin
+        counter_r[index] <= '0;
+        shadow_r[index]  <= '0;
+      end
+    end else begin
+      eta_r       <= eta_nxt;
+      n_s_r       <= n_s_nxt;
+      in_flight_r <= in_flight_nxt;
+      counter_r   <= counter_nxt;
+      shadow_r    <= shadow_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_pready  = i_rst_n;
+  assign o_prdata  = read_access ? read_data : '0;
+  assign o_pslverr = access && (i_pwrite ? write_error : !mapped);
+  assign o_cfg_eta = eta_r;
+  assign o_cfg_n_s = n_s_r;
+
+  // protection is not checked
+  logic unused_pprot;
+  assign unused_pprot = ^i_pprot;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Packed copies at module level, because $past of a signal declared in a
+  // generate block returns stale values in Verilator 5.052.
+  logic [COUNTER_COUNT-1:0][APB_DATA_W-1:0] counter_values;
+  logic [COUNTER_COUNT-1:0][APB_DATA_W-1:0] counter_expected;
+  logic [COUNTER_COUNT-1:0][APB_DATA_W-1:0] shadow_values;
+  logic [     APB_ADDR_W:0]                 request;
+  logic [   APB_DATA_W+3:0]                 request_data;
+
+  always_comb begin
+    for (int index = 0; index < COUNTER_COUNT; index++) begin
+      counter_values[index]   = counter_r[index];
+      counter_expected[index] = counter_r[index] + increment[index];
+      shadow_values[index]    = shadow_r[index];
+    end
+  end
+
+  assign request      = {i_pwrite, i_paddr};
+  assign request_data = i_pwrite ? {i_pstrb, i_pwdata} : '0;
+
+  default disable iff (!i_rst_n);
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // bus
+  a_pready_in_reset :
+  assert property (disable iff (1'b0) !i_rst_n |-> !o_pready);
+
+  a_setup_then_access :
+  assert property (i_psel && !i_penable |=> i_psel && i_penable);
+
+  a_access_stable :
+  assert property (i_psel && !i_penable |=> $stable(request) && $stable(request_data));
+
+  // registers and words in flight
+  a_eta_range :
+  assert property (eta_r <= eta_t'(ETA_MAX));
+
+  a_n_s_range :
+  assert property (n_s_r >= ns_t'(NS_MIN));
+
+  a_in_flight_bound :
+  assert property (in_flight_r <= IN_FLIGHT_W'(IN_FLIGHT_MAX));
+
+  a_no_word_out_when_empty :
+  assert property (i_word_out && !i_word_start |-> in_flight_r != '0);
+
+  a_status_one_verdict :
+  assert property (i_word_out |-> i_word_success != i_word_fallback);
+
+  // counters and shadows
+  for (genvar index = 0; index < COUNTER_COUNT; index++) begin : g_counter_checks
+    a_counter_step :
+    assert property (1'b1 |=> counter_values[index] == $past(counter_expected[index]));
+
+    a_shadow_copy :
+    assert property (snapshot |=> shadow_values[index] == $past(counter_values[index]));
+
+    a_shadow_hold :
+    assert property (!snapshot |=> $stable(shadow_values[index]));
+  end
+`endif
+
+endmodule
