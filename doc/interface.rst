@@ -90,11 +90,12 @@ The flip mask of vector v is v XOR (v >> 1).
 4. Registers
 ============
 
-The APB4 slave has no wait states. Out of reset, o_pready is high in the
-access phase of every transfer, and o_prdata and o_pslverr are valid in that
-cycle. A write updates only the bytes whose strobe is set, and the range
-checks below apply to the value after the strobes are merged. i_pprot is
-ignored. The register map is given below.
+The APB4 slave has no wait states. Out of reset, o_pready is high in every
+cycle, and o_prdata and o_pslverr are valid in the access phase. A write
+updates only the bytes whose strobe is set, and the range checks below apply
+to the whole 32-bit value after the strobes are merged, so a write of 0x13 to
+ETA is refused. Offsets are decoded in full, so an offset that is not one of
+the table below (0x001, for example) is unmapped. i_pprot is ignored. The register map is given below.
 
 =======  ==============  ====  ==============  ================================================
 Offset   Name            Type  Reset           Fields
@@ -105,7 +106,7 @@ Offset   Name            Type  Reset           Fields
 0x00C    STATUS          RO    1               [0] idle, [7:4] words in flight
 0x010    BUILD_CODE      RO    build           [7:0] NSYM, [11:8] ETA_MAX, [23:16] FCR
 0x014    BUILD_FIELD     RO    build           [8:0] FIELD_POLY
-0x020    FRAMES_IN       RO    0               words completed by ingest
+0x020    FRAMES_IN       RO    0               frames whose completing beat was accepted
 0x024    FRAMES_OUT      RO    0               status beats transferred
 0x028    SUCCESSES       RO    0               status beats with success
 0x02C    FALLBACKS       RO    0               status beats with fallback
@@ -114,9 +115,7 @@ Offset   Name            Type  Reset           Fields
 0x040    SHADOW_0 .. 5   RO    0               snapshot of 0x020 .. 0x034, same order
 =======  ==============  ====  ==============  ================================================
 
-A word counts in FRAMES_IN when ingest has written its last symbol, which
-is at most four cycles after its completing beat (or after its last fill
-symbol). Unused bits read as zero. A read of SNAPSHOT returns zero. Counters are 32
+Unused bits read as zero. A read of SNAPSHOT returns zero. Counters are 32
 bits wide and wrap. They are cleared only by reset. Words in flight counts
 words whose first beat was accepted and whose status beat was not yet
 transferred, and idle is set when it is zero.
@@ -142,7 +141,7 @@ SNAPSHOT write and a counter increment              the shadow gets the value be
                                                     the live counter and the next snapshot
 Counter read and its increment                      the read returns the value before the
                                                     increment
-Word completed by ingest and a status beat          both counters increment
+Completing input beat and a status beat             both counters increment
 ==================================================  =============================================
 
 6. Reset

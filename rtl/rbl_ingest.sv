@@ -29,6 +29,7 @@ module rbl_ingest
   output logic [TAG_W-1:0] o_start_tag,
   output eta_t             o_start_eta,
   output ns_t              o_start_n_s,
+  output logic             o_complete,
   output logic             o_done,
   output logic             o_len_err,
 
@@ -101,6 +102,7 @@ module rbl_ingest
   assign fill_emit       = (frame_state_r == FRAME_FILL);
 
   assign o_start         = beat_taken && (frame_state_r == FRAME_IDLE);
+  assign o_complete      = beat_completes;
   assign o_start_tag     = i_s_axis_tuser;
   assign o_start_eta     = i_cfg_eta;
   assign o_start_n_s     = i_cfg_n_s;

@@ -71,6 +71,7 @@ module rbl_lcc_top
   logic [TAG_W-1:0] ingest_start_tag;
   eta_t        ingest_start_eta;
   ns_t         ingest_start_n_s;
+  logic        ingest_complete;
   logic        ingest_done;
   logic        ingest_len_err;
 
@@ -124,6 +125,7 @@ module rbl_lcc_top
     .i_ingest_tag      (ingest_start_tag),
     .i_ingest_eta      (ingest_start_eta),
     .i_ingest_n_s      (ingest_start_n_s),
+    .i_ingest_complete (ingest_complete),
     .i_ingest_done     (ingest_done),
     .i_ingest_len_err  (ingest_len_err),
     .o_reenc_start     (reenc_start),
@@ -177,6 +179,7 @@ module rbl_lcc_top
     .o_start_tag     (ingest_start_tag),
     .o_start_eta     (ingest_start_eta),
     .o_start_n_s     (ingest_start_n_s),
+    .o_complete      (ingest_complete),
     .o_done          (ingest_done),
     .o_len_err       (ingest_len_err),
     .o_ram_we        (ingest_ram_we),
