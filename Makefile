@@ -7,7 +7,7 @@ BUILD_DIR ?= build
 PYTHON    ?= python3
 SHELL     := /bin/bash
 
-.PHONY: all lint elab test synth clean
+.PHONY: all lint elab test formal gain sweep synth clean
 
 all: lint elab test
 
@@ -17,10 +17,10 @@ all: lint elab test
 lint:
 	@for b in $(BUILDS); do \
 	  echo "lint verilator rbl_lcc_$$b"; \
-	  verilator --lint-only -Wall --timing -Irtl -F rtl/rbl_lcc_$$b.f rtl/verilator_waivers.vlt \
+	  verilator --lint-only --quiet -Wall -Irtl rtl/verilator_waivers.vlt -F rtl/rbl_lcc_$$b.f \
 	    --top-module rbl_lcc_$$b || exit 1; \
 	  echo "lint slang rbl_lcc_$$b"; \
-	  slang -q --std=latest -F rtl/rbl_lcc_$$b.f --top rbl_lcc_$$b || exit 1; \
+	  slang -q --std=latest -Werror -F rtl/rbl_lcc_$$b.f --top rbl_lcc_$$b || exit 1; \
 	done
 
 # -----------------------------------------------------------------------------
@@ -30,9 +30,9 @@ elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	@for b in $(BUILDS); do \
 	  echo "elab yosys rbl_lcc_$$b"; \
-	  yosys -q -l $(BUILD_DIR)/elab/rbl_lcc_$$b.log -s syn/elab.ys \
-	    -p "read_slang -D SYNTHESIS -F rtl/rbl_lcc_$$b.f --top rbl_lcc_$$b" \
-	    -p "tcl syn/elab_check.tcl" || exit 1; \
+	  yosys -q -l $(BUILD_DIR)/elab/rbl_lcc_$$b.log \
+	    -p "read_slang -D SYNTHESIS -F rtl/rbl_lcc_$$b.f --top rbl_lcc_$$b; script syn/elab.ys" \
+	    || exit 1; \
 	done
 
 # -----------------------------------------------------------------------------
@@ -40,6 +40,36 @@ elab:
 # -----------------------------------------------------------------------------
 test:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/test $(TEST_ARGS)
+
+# -----------------------------------------------------------------------------
+# Proofs and coding gain
+# -----------------------------------------------------------------------------
+formal:
+	cd dv/formal && sby -f --prefix $(abspath $(BUILD_DIR))/formal/rbl_slot_sched rbl_slot_sched.sby
+
+gain:
+	$(PYTHON) dv/model/coding_gain.py check
+
+# Outside CI: finds the Eb/N0 constants committed in dv/model/coding_gain.py
+sweep:
+	$(PYTHON) dv/model/coding_gain.py sweep
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing on IHP SG13G2 (outside CI)
+# -----------------------------------------------------------------------------
+SYNTH_DIR ?= $(abspath $(BUILD_DIR))/synth
+NUM_CORES ?= $(shell nproc)
+
+synth:
+	@for b in $(BUILDS); do \
+	  mkdir -p $(SYNTH_DIR)/$$b && \
+	  $(MAKE) -C $(SYNTH_DIR)/$$b -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    RBL_BUILD=$$b WORK_HOME=$(SYNTH_DIR)/$$b NUM_CORES=$(NUM_CORES) synth || exit 1; \
+	  $(MAKE) -C $(SYNTH_DIR)/$$b -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    RBL_BUILD=$$b WORK_HOME=$(SYNTH_DIR)/$$b RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl \
+	    RUN_LOG_NAME_STEM=rbl_sta run || exit 1; \
+	  $(PYTHON) syn/report.py $$b $(SYNTH_DIR)/$$b || exit 1; \
+	done
 
 clean:
 	rm -rf $(BUILD_DIR)

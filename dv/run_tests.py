@@ -23,6 +23,7 @@ POLY        = 0x11D
 BUILD_LIMIT = 1800
 GEN_LIMIT   = 600
 SIM_LIMIT   = 600
+CHECK_LIMIT = 900
 
 SIM_ARGS = ["+verilator+rand+reset+2"]
 
@@ -237,12 +238,55 @@ def select_cases(args):
     return cases, broken
 
 
+def extra_checks(build_dir, builds):
+    """Model self-checks, unit testbenches and coding-gain checks."""
+    python = sys.executable
+    checks = [
+        ("model_selfcheck", [python, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                             "dv/model/tests"]),
+        ("unit_ram", ["make", "-C", "dv/unit/ram", f"BUILD_DIR={build_dir}/unit/ram"]),
+        ("unit_interp", ["make", "-C", "dv/unit/interp", "check",
+                         f"BUILD_DIR={build_dir}/unit/interp"]),
+        ("unit_recover", ["make", "-C", "dv/unit/recover", "check",
+                          f"BUILD_DIR={build_dir}/unit/recover"]),
+    ]
+    for build in builds:
+        checks.append((f"gain_correction_{build}",
+                       [python, "dv/model/coding_gain.py", "correction", "--build", build]))
+        checks.append((f"gain_fixed_point_{build}",
+                       [python, "dv/model/coding_gain.py", "compare", "--build", build]))
+    return checks
+
+
+def run_check(name, command, build_dir):
+    log = build_dir / "checks" / f"{name}.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+    try:
+        run = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                             timeout=CHECK_LIMIT)
+        output = run.stdout + run.stderr
+        code = run.returncode
+    except subprocess.TimeoutExpired:
+        output, code = f"timed out after {CHECK_LIMIT} s", None
+    except OSError as error:
+        output, code = f"cannot run: {error}", None
+    log.write_text(" ".join(command) + "\n" + output)
+    metrics = {"time": f"{time.time() - start:.0f}s"}
+    if code == 0:
+        return True, "", metrics
+    lines = [line for line in output.strip().splitlines() if line.strip()]
+    return False, first_failure(output) or (lines[-1] if lines else f"exit code {code}"), metrics
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the top-level testbench cases.")
     parser.add_argument("--build-dir", default="build/test", help="folder for models and logs")
     parser.add_argument("--build", choices=BUILDS, action="append", help="select a build")
     parser.add_argument("--case", action="append", help="select a case by name")
     parser.add_argument("--jobs", type=int, default=2, help="cases run in parallel")
+    parser.add_argument("--no-checks", action="store_true",
+                        help="skip the model, unit and coding-gain checks")
     args = parser.parse_args()
 
     build_dir = Path(args.build_dir)
@@ -292,6 +336,16 @@ def main():
             except Exception as error:  # a crashed case is a failure, the others still run
                 results[case.name] = (False, f"runner error: {error}", {})
             report(case.name)
+
+    if not args.no_checks and not args.case:
+        checks = extra_checks(build_dir, args.build or BUILDS)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            futures = {pool.submit(run_check, name, command, build_dir): name
+                       for name, command in checks}
+            for future in concurrent.futures.as_completed(futures):
+                name = futures[future]
+                results[name] = future.result()
+                report(name)
 
     passed = sum(1 for result in results.values() if result[0])
     failed = len(results) - passed

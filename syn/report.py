@@ -1,0 +1,35 @@
+#!/usr/bin/env python3
+# =============================================================================
+# report.py : synthesis summary of one build
+# =============================================================================
+import re
+import sys
+from pathlib import Path
+
+build, work = sys.argv[1], Path(sys.argv[2])
+stat = work / "reports/ihp-sg13g2" / f"rbl_lcc_{build}" / "base/synth_stat.txt"
+sta = work / "logs/ihp-sg13g2" / f"rbl_lcc_{build}" / "base/rbl_sta.log"
+
+fields = {}
+try:
+    stat_text = stat.read_text()
+    sta_text = sta.read_text()
+except OSError as error:
+    sys.exit(f"synth report missing: {error}")
+
+match = re.search(r"Chip area for (?:top )?module.*?:\s*([0-9.]+)", stat_text)
+if match:
+    fields["area_um2"] = float(match.group(1))
+match = re.search(r"^rbl_cells (\d+)", sta_text, re.M)
+if match:
+    fields["rbl_cells"] = match.group(1)
+match = re.search(r"^rbl_wns_slow\n(?:.*\n){0,4}?core_clock\s+(-?[0-9.]+)", sta_text, re.M)
+if match:
+    fields["rbl_wns_slow"] = match.group(1)
+
+missing = [key for key in ("area_um2", "rbl_cells", "rbl_wns_slow") if key not in fields]
+if missing:
+    sys.exit(f"synth report for {build} lacks {', '.join(missing)}")
+
+print(f"rbl_lcc_{build}: cells {fields['rbl_cells']}, area {fields['area_um2']:.0f} um2, "
+      f"worst setup slack (slow corner, data pins) {fields['rbl_wns_slow']} ns")
