@@ -333,6 +333,10 @@ Output streaming                     N_s + 1 beats        N_s + 1 beats
 ADMIT_PERIOD                         360                  960
 ===================================  ===================  ===================
 
+The re-encoder takes a fixed 2 NSYM + 1 + NSYM ceil(NSYM/4) + r + 7 cycles,
+where r is the number of Horner lanes used in its last round (108 cycles for
+NSYM = 16 and 332 for NSYM = 32).
+
 Interpolation takes NSYM forward steps and 2^ETA - 1 unified iterations.
 Two coefficients of each polynomial are processed per cycle, and an iteration
 takes ceil((d_x + 1) / 2) + P cycles with P = 5, where d_x = max(w_0, w_1) + 1
