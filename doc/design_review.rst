@@ -1,0 +1,84 @@
+=========================
+Rabaul-LCC Design Review
+=========================
+
+1. Findings
+===========
+
+The architecture was reviewed before design work against concrete failing
+cases in three classes: ordinary operation, limits and errors and mode
+changes, and budgets. Every finding below was fixed in the architecture
+before the RTL was written. The table gives each failing case, its severity,
+the fix and the test or run that covers it. Test names are case files in
+dv/tests/cases/ run by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - RS(255,239), ETA 1, vector 0 has t+1 errors and the flip of candidate
+       0 leaves t. Taking the look-ahead derivative as the odd part scales
+       the forward evaluation by alpha, so the new polynomial misses its
+       point and every flipped vector is wrong.
+     - high
+     - The derivative is (q1_odd(a) beta' + q0_odd(a)) / a, formed by Horner
+       in a^2 over the odd coefficients. The model asserts after every step
+       that both polynomials vanish at every point of the current vector.
+     - model invariant on every word, ``flip_only_239``, ``flip_only_223``
+   * - DR-2
+     - A clean codeword at FCR 0. Reusing the ingest Horner form over the
+       ascending recovery order evaluates c at alpha^-(FCR+m), so every
+       word falls back. Symmetric root sets hide it.
+     - medium
+     - The output check uses alpha^-(FCR+m) in ascending e and ingest uses
+       alpha^(FCR+m) in descending e.
+     - ``fcr0_239``, ``fcr5_239``
+   * - DR-3
+     - An error-free word at ETA_MAX. With an iteration depth of 8 the
+       stage needs 345 cycles against 340, and full-length iterations need
+       about 1,059 cycles in RS(255,223).
+     - medium
+     - The iteration length follows the current degree, the depth is at
+       most 6 and the selection lane count is tied to it.
+     - ``clean_239``, ``clean_223`` (stage cycle count asserted)
+   * - DR-4
+     - A word needs N_s + 1 output beats, and a streamer that pays the
+       macro read after every ready drop loses about 64 cycles per word at
+       75% random ready.
+     - medium
+     - The sink profile is specified (75% and 40% random ready) and the
+       streamer reads ahead into a two-entry skid buffer.
+     - ``rate_239``, ``rate_223``, ``toggle_239``
+   * - DR-5
+     - Pacing only first beats lets a source that stalls inside frame i and
+       then bursts frame i+1 push later words past four periods.
+     - medium
+     - Pacing applies to the completing beat of each frame.
+     - not yet covered (source stall and burst test)
+   * - DR-6
+     - With admission at exactly the word period a 1,500-cycle sink stall
+       leaves a backlog that never drains.
+     - medium
+     - ADMIT_PERIOD is 15/16 of the word period.
+     - not yet covered (sink stall recovery test)
+   * - DR-7
+     - Clearing counters after reading them loses the counts that arrive in
+       between, and saturating counters force such clears.
+     - medium
+     - Counters wrap, are cleared only by reset, and a snapshot copies all
+       six into shadows in one cycle.
+     - not yet covered (snapshot and wrap tests)
+
+2. Limits kept
+==============
+
+The 5,000-frame comparison of the fixed-point and floating-point models has
+about 50 failures, so a 10% margin is about five frames. Both models decode
+the same noise realizations from one fixed seed, and the report gives both
+counts and the number of disagreeing frames.

@@ -1,0 +1,114 @@
+# Rabaul-LCC
+
+Rabaul-LCC is a soft-decision Reed-Solomon decoder for primitive length-255
+codes over GF(2^8), written in SystemVerilog. It decodes with the
+low-complexity Chase algorithm: re-encoding and coordinate transformation,
+unified backward-forward interpolation over Gray-ordered test vectors,
+root-counting polynomial selection and full-Chien-search codeword recovery.
+It takes one symbol of eight 5-bit LLRs per AXI4-Stream beat and returns the
+corrected symbols followed by a status beat. APB4 registers set the number of
+flipped positions and the shortened length and hold the counters.
+
+## Block diagram
+
+```
+             AXI4-Stream in (8 x 5-bit LLR, tag, tlast)
+                       |
+              +--------v--------+      word slots 0..3
+  stage 1     | rbl_ingest      |----> rbl_word_buf (4 x 256x16 SRAM)
+              |  rbl_sorter     |         r_e (low byte)     ^   |
+              +--------+--------+                            |   |
+                       | syndromes, R-bar                    |   |
+              +--------v--------+                            |   |
+  stage 2     | rbl_reencoder   |---- ehat_e (high byte) ----+   |
+              |  rbl_gf_inv     |                                |
+              +--------+--------+                                |
+                       | points, beta', w                        |
+              +--------v--------+     +-------------+            |
+  stage 3     | rbl_interp      |---->| rbl_select  |            |
+              +--------+--------+     +------+------+            |
+                       | w                   | q0, q1, vector    |
+              +--------v---------------------v------+            |
+  stage 4     | rbl_recover (3 Chien searches,      |<-----------+
+              |  case A..D, rbl_gf_inv, phi)        |
+              +--------+----------------------------+
+                       | c_e, r_e
+              +--------v--------+
+  stage 4-5   | rbl_outcheck    |----> output buffer (2 x 256x16 SRAM)
+              |  syndromes,     |
+              |  streamer       |----> AXI4-Stream out (symbols, status)
+              +-----------------+
+  all stages    rbl_ctrl: rbl_slot_sched, rbl_apb_regs, slot contexts <-- APB4
+```
+
+## Features
+
+- Two builds from one RTL top (`rtl/rbl_lcc_top.sv`): `rbl_lcc_255_239`
+  (NSYM 16, up to 8 test vectors, one word per 384 cycles) and
+  `rbl_lcc_255_223` (NSYM 32, up to 16 test vectors, one word per 1,024
+  cycles). FIELD_POLY, FCR and TAG_W are build parameters.
+- Shortened lengths N_s from NSYM+1 to 255, with pads that never enter the
+  unreliable set, and ETA from 0 to ETA_MAX, both sampled per frame.
+- Length errors (early and late tlast) are completed or dropped and flagged.
+- Syndrome check of every output word with fallback to the hard decisions.
+- Wrapping 32-bit counters with a one-cycle snapshot.
+- One clock, one synchronous active-low reset, SRAM macros behind
+  `rbl_ram_sp`.
+
+The specification is in `doc/specification.rst`, the ports, beats and
+registers in `doc/interface.rst`, and the design review in
+`doc/design_review.rst`. Software sees the block through
+`sw/rbl_lcc_regs.h`.
+
+## Use
+
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
+Icarus Verilog and Python 3 with numpy, galois, reedsolo and pytest. The
+OpenROAD flow scripts with the IHP SG13G2 PDK (`FLOW_HOME`, `PDK_ROOT`) are
+needed for `make synth` and for the RAM wrapper check, which compares
+`rbl_ram_sp` with the macro's own Verilog model.
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator -Wall and slang on both builds |
+| `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
+| `make test` | model self-checks, unit testbenches, every top-level case in `dv/tests/cases/` on both builds, coding-gain checks |
+| `make formal` | SymbiYosys proofs of the slot scheduler |
+| `make gain` | coding-gain checks of the model alone |
+| `make sweep` | the SNR sweep that found the committed Eb/N0 constants (outside CI) |
+| `make synth` | OpenROAD-flow-scripts synthesis of both builds and setup slack (outside CI) |
+
+CI runs `.ci/run`, which installs the Python packages and calls
+`make lint`, `make elab`, `make formal` and `make test`. The test command is
+`make test`.
+
+## Measured results
+
+Every figure below names the make target that measured it. Cycle counts
+come from simulation and do not depend on the machine.
+
+| Figure | RS(255,239) | RS(255,223) | Target | Measured by |
+|---|---|---|---|---|
+| Output period, input always valid, random sink ready 75% / 40% | 360 cycles | 961 cycles | 384 / 1,024 | `make test` (`*_throughput`, `*_rate_interp`) |
+| Largest last-in to last-out latency over the rated cases | about 1,040 cycles | about 2,260 cycles | 1,536 / 4,096 | `make test` |
+| Interpolation and selection, error-free word at ETA_MAX | 286 cycles | 806 cycles | 340 / 960 | `make test` (`*_clean_eta_max`) |
+| Re-encoder, every word | 108 cycles | 332 cycles | 200 / 500 | specification section 5 |
+| Words with some vector at most t errors that are corrected (10,000 model words) | 100% | 100% | 99% | `make test` (`gain_correction_*`) |
+| Fixed-point / floating-point frame failures, 5,000 frames at 1% floating FER | 41 / 36 | 68 / 64 | within 10% | `make test` (`gain_fixed_point_*`) |
+| Standard cells after synthesis | 80,424 | 117,039 | | `make synth` |
+| Area after synthesis, SRAM macros included | 1.14 mm2 | 1.60 mm2 | | `make synth` |
+| Worst setup slack at the slow corner, data pins, before placement | +2.76 ns | +2.80 ns | >= 0 at 80 MHz | `make synth` |
+
+The synthesis slack is taken on the netlist before placement, with no wire
+parasitics and with reset paths excluded, so it is an early figure. Place
+and route (`make pnr`) is not part of this release and has not been run.
+
+## Known issues
+
+- The fixed-point model fails 41 of 5,000 RS(255,239) frames at 6.35 dB
+  against 36 for the floating-point model. The target allows a difference of
+  3.6 frames. Both variants decode the same noise realizations from seed
+  4421, and 17 frames disagree. The check stays in `make test` as a known
+  failure (`dv/tests/known_failures.txt`).
+- Place and route, the gate-level simulation of the routed netlist and the
+  mutation run are not yet part of the release.
