@@ -30,7 +30,8 @@ dv/tests/cases/ run by ``make test``.
      - The derivative is (q1_odd(a) beta' + q0_odd(a)) / a, formed by Horner
        in a^2 over the odd coefficients. The model asserts after every step
        that both polynomials vanish at every point of the current vector.
-     - model invariant on every word, ``flip_only_239``, ``flip_only_223``
+     - model invariant on every word, ``lcc_255_239_flip``,
+       ``lcc_255_223_flip``, ``unit_interp``
    * - DR-2
      - A clean codeword at FCR 0. Reusing the ingest Horner form over the
        ascending recovery order evaluates c at alpha^-(FCR+m), so every
@@ -38,7 +39,9 @@ dv/tests/cases/ run by ``make test``.
      - medium
      - The output check uses alpha^-(FCR+m) in ascending e and ingest uses
        alpha^(FCR+m) in descending e.
-     - ``fcr0_239``, ``fcr5_239``
+     - ``lcc_255_239_smoke`` and ``lcc_255_223_smoke`` (FCR 0),
+       ``lcc_255_239_fcr5`` and ``lcc_255_223_fcr5`` (FCR 5),
+       ``lcc_255_239_poly187`` (FCR 1)
    * - DR-3
      - An error-free word at ETA_MAX. With an iteration depth of 8 the
        stage needs 345 cycles against 340, and full-length iterations need
@@ -46,7 +49,8 @@ dv/tests/cases/ run by ``make test``.
      - medium
      - The iteration length follows the current degree, the depth is at
        most 6 and the selection lane count is tied to it.
-     - ``clean_239``, ``clean_223`` (stage cycle count asserted)
+     - ``lcc_255_239_clean_eta_max`` and ``lcc_255_223_clean_eta_max``
+       (stage cycle count asserted), ``unit_interp``
    * - DR-4
      - A word needs N_s + 1 output beats, and a streamer that pays the
        macro read after every ready drop loses about 64 cycles per word at
@@ -54,26 +58,31 @@ dv/tests/cases/ run by ``make test``.
      - medium
      - The sink profile is specified (75% and 40% random ready) and the
        streamer reads ahead into a two-entry skid buffer.
-     - ``rate_239``, ``rate_223``, ``toggle_239``
+     - ``lcc_255_239_throughput``, ``lcc_255_223_throughput``,
+       ``lcc_255_239_sink_toggle``, ``lcc_255_223_sink_toggle``
    * - DR-5
      - Pacing only first beats lets a source that stalls inside frame i and
        then bursts frame i+1 push later words past four periods.
      - medium
      - Pacing applies to the completing beat of each frame.
-     - not yet covered (source stall and burst test)
+     - ``lcc_255_239_src_stall``, ``lcc_255_223_src_stall`` (latency bound
+       asserted on every word)
    * - DR-6
      - With admission at exactly the word period a 1,500-cycle sink stall
        leaves a backlog that never drains.
      - medium
      - ADMIT_PERIOD is 15/16 of the word period.
-     - not yet covered (sink stall recovery test)
+     - ``lcc_255_239_sink_stall`` (1,500 cycles), ``lcc_255_223_sink_stall``
+       (4,000 cycles): latency back under the bound within 8 words and input
+       back on schedule within 48 and 32 words
    * - DR-7
      - Clearing counters after reading them loses the counts that arrive in
        between, and saturating counters force such clears.
      - medium
      - Counters wrap, are cleared only by reset, and a snapshot copies all
        six into shadows in one cycle.
-     - not yet covered (snapshot and wrap tests)
+     - ``lcc_255_239_counters`` and ``lcc_255_223_counters`` (counters and
+       shadows probed in every cycle)
 
 2. Limits kept
 ==============
