@@ -312,7 +312,11 @@ the previous frame, and holds it with tready low until then. Every later stage
 fits within ADMIT_PERIOD, so words do not queue behind each other and the
 latency is the sum of the stage times. Because ADMIT_PERIOD is shorter than
 the word period, the block catches up after a sink stall while the source
-offers words at the rated rate. The streamer reads ahead into a two-entry skid
+offers words at the rated rate. After a sink stall of S cycles under rated
+input, the input is back on its schedule within
+ceil(S / (WORD_PERIOD - ADMIT_PERIOD)) words (63 words for a 1,500-cycle stall
+in RS(255,239)), and because at most six words are in flight, the latency of
+every word is back within its bound by the eighth word after the stall ends. The streamer reads ahead into a two-entry skid
 buffer and sends one beat in every cycle in which the sink is ready.
 Backpressure reaches the input as a low tready and never loses a word.
 
