@@ -7,7 +7,7 @@ BUILD_DIR ?= build
 PYTHON    ?= python3
 SHELL     := /bin/bash
 
-.PHONY: all lint elab test formal gain sweep synth clean
+.PHONY: all lint elab test coverage formal gain sweep mutants synth clean
 
 all: lint elab test
 
@@ -42,6 +42,19 @@ test:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/test $(TEST_ARGS)
 
 # -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+COVERAGE_JOBS ?= 4
+
+# The report runs after failed cases too, and the target then still fails.
+coverage:
+	@mkdir -p $(BUILD_DIR)/coverage
+	find $(BUILD_DIR)/coverage -name '*.coverage.dat' -delete
+	$(PYTHON) dv/run_tests.py --coverage --no-checks --jobs $(COVERAGE_JOBS) \
+	  --build-dir $(BUILD_DIR)/coverage; status=$$?; \
+	$(PYTHON) dv/coverage/report.py --build-dir $(BUILD_DIR)/coverage && exit $$status
+
+# -----------------------------------------------------------------------------
 # Proofs and coding gain
 # -----------------------------------------------------------------------------
 formal:
@@ -53,6 +66,12 @@ gain:
 # Outside CI: finds the Eb/N0 constants committed in dv/model/coding_gain.py
 sweep:
 	$(PYTHON) dv/model/coding_gain.py sweep
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+mutants:
+	dv/mutants/run.sh -o $(BUILD_DIR)/mutants
 
 # -----------------------------------------------------------------------------
 # Synthesis and timing on IHP SG13G2 (outside CI)
