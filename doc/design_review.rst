@@ -82,7 +82,10 @@ dv/tests/cases/ run by ``make test``.
      - Counters wrap, are cleared only by reset, and a snapshot copies all
        six into shadows in one cycle.
      - ``lcc_255_239_counters`` and ``lcc_255_223_counters`` (counters and
-       shadows probed in every cycle)
+       shadows probed in every cycle), ``lcc_255_239_registers`` and
+       ``lcc_255_223_registers`` (snapshot and counter reads one cycle
+       before, in and after status and completing beats), ``unit_regs``
+       (CORRECTED wrap past 2^32, snapshot and read in the increment cycle)
 
 2. Limits kept
 ==============

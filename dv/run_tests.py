@@ -17,6 +17,7 @@ ROOT        = Path(__file__).resolve().parents[1]
 CASE_DIR    = ROOT / "dv" / "tests" / "cases"
 KNOWN_FILE  = ROOT / "dv" / "tests" / "known_failures.txt"
 TB_LIST     = ROOT / "dv" / "tb" / "rbl_tb.f"
+COVER_FILE  = ROOT / "dv" / "tb" / "rbl_cover.sv"
 GENERATOR   = ROOT / "dv" / "model" / "gen.py"
 BUILDS      = ("255_239", "255_223")
 POLY        = 0x11D
@@ -38,6 +39,10 @@ VERILATOR_ARGS = [
     "--top-module", "rbl_tb_top",
     "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
+
+# Coverage builds add line, branch and cover-property counters and bind the
+# corner cover points into the top.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 FAILURE_LINE = re.compile(r"^(ERROR|MISMATCH|gen:)|^(\[\d+\] )?%(Error|Fatal)")
 
@@ -109,22 +114,25 @@ def list_sources(file_list, seen=None):
     return seen
 
 
-def build_model(variant, case, build_dir):
+def build_model(variant, case, build_dir, coverage=False):
     folder = build_dir / variant
     obj = folder / "obj"
     binary = obj / "Vrbl_tb_top"
     rtl_list = ROOT / "rtl" / f"rbl_lcc_{case.build}.f"
+    extra = [*COVERAGE_ARGS, str(COVER_FILE.relative_to(ROOT))] if coverage else []
     command = ["verilator", *VERILATOR_ARGS,
                f"-DRBL_BUILD_{case.build}",
                f"-GFCR={case.fcr}", f"-GFIELD_POLY={case.field_poly}",
                "-Irtl", "-F", str(rtl_list.relative_to(ROOT)),
-               "-F", str(TB_LIST.relative_to(ROOT)),
+               "-F", str(TB_LIST.relative_to(ROOT)), *extra,
                "-Mdir", str(obj)]
     folder.mkdir(parents=True, exist_ok=True)
 
     # Rebuild only when a source or the command changed
     try:
         sources = list_sources(rtl_list) + list_sources(TB_LIST)
+        if coverage:
+            sources.append(COVER_FILE)
         digest = hashlib.sha256(" ".join(command).encode())
         for source in sources:
             digest.update(source.read_bytes())
@@ -165,10 +173,12 @@ def first_failure(text):
     return None
 
 
-def run_case(case, binary, build_dir):
+def run_case(case, binary, build_dir, coverage=False):
     folder = build_dir / case.variant
     prefix = folder / case.name
     start = time.time()
+    coverage_file = Path(f"{prefix}.coverage.dat")
+    coverage_file.unlink(missing_ok=True)
 
     if not GENERATOR.exists():
         return False, "generator dv/model/gen.py not found", {}
@@ -187,6 +197,8 @@ def run_case(case, binary, build_dir):
 
     command = [str(binary), f"+stim={prefix}.stim", f"+exp={prefix}.exp",
                f"+seed={case.seed}", f"+verilator+seed+{case.seed}", *SIM_ARGS, *case.plusargs]
+    if coverage:
+        command.append(f"+verilator+coverage+file+{coverage_file}")
     log = Path(f"{prefix}.log")
     try:
         sim = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
@@ -249,6 +261,8 @@ def extra_checks(build_dir, builds):
                          f"BUILD_DIR={build_dir}/unit/interp"]),
         ("unit_recover", ["make", "-C", "dv/unit/recover", "check",
                           f"BUILD_DIR={build_dir}/unit/recover"]),
+        ("unit_regs", ["make", "-C", "dv/unit/regs", "check",
+                       f"BUILD_DIR={build_dir}/unit/regs"]),
     ]
     for build in builds:
         checks.append((f"gain_correction_{build}",
@@ -287,6 +301,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2, help="cases run in parallel")
     parser.add_argument("--no-checks", action="store_true",
                         help="skip the model, unit and coding-gain checks")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with coverage and write <case>.coverage.dat per case")
     args = parser.parse_args()
 
     build_dir = Path(args.build_dir)
@@ -305,7 +321,7 @@ def main():
     for case in cases:
         if case.variant in binaries:
             continue
-        binary, message = build_model(case.variant, case, build_dir)
+        binary, message = build_model(case.variant, case, build_dir, args.coverage)
         print(f"BUILD {case.variant}: {message}", flush=True)
         binaries[case.variant] = binary
 
@@ -327,7 +343,8 @@ def main():
             runnable.append(case)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_case, case, binaries[case.variant], build_dir): case
+        futures = {pool.submit(run_case, case, binaries[case.variant], build_dir,
+                               args.coverage): case
                    for case in runnable}
         for future in concurrent.futures.as_completed(futures):
             case = futures[future]

@@ -5,8 +5,10 @@
 from dataclasses import dataclass, field as dataclass_field
 
 import numpy as np
+import reedsolo
 
-from decoder import LLR_LANES, LLR_MAX, LLR_MIN, REL_MAX
+from decoder import LLR_LANES, LLR_MAX, LLR_MIN, REL_MAX, decode_llr
+from field import ORDER
 
 # Quantized LLR steps per unit of the channel LLR 2y/sigma^2
 LLR_SCALE = 2.0
@@ -301,6 +303,102 @@ def kind_len_late(maker, n_s, eta, options):
     return _draft(maker, codeword, hard, magnitudes, expect, extra=extra)
 
 
+# =============================================================================
+# Roots at pad positions
+# =============================================================================
+PAD_ROOT_TRIES = 20
+
+
+def _support_codeword(code, support, anchor, value):
+    """The full-length codeword with nonzero symbols only on support (NSYM+1
+    transmission indices), scaled to value at anchor."""
+    codec = reedsolo.RSCodec(code.nsym, fcr=code.fcr, prim=code.field_poly, generator=2, c_exp=8)
+    word = bytearray(ORDER)
+    word[anchor] = 1
+    erased = [int(position) for position in support if position != anchor]
+    _, decoded, _ = codec.decode(word, erase_pos=erased)
+    codeword = np.array(list(decoded), dtype=np.int64)
+    if np.any(code.syndromes_tx(codeword) != 0) or np.count_nonzero(codeword) != len(support):
+        raise ValueError("no codeword of minimum weight on the support")
+    scale = code.field.div(value, codeword[anchor])
+    return code.field.mul(codeword, scale)
+
+
+def _vector0_pad_roots(code, llr, n_s, eta):
+    """Pad roots of vector 0's q1 when every root of q1 lies in GF(2^8)*."""
+    word = decode_llr(code, llr[None, :, :], n_s, eta).word(0)
+    q1 = np.array(word["vectors"][0]["out_q1"], dtype=np.int64)
+    degree = int(code.field.poly_degree(q1))
+    exponents = np.arange(ORDER)
+    roots = exponents[code.field.poly_eval(q1, code.field.alpha_pow(exponents)) == 0]
+    if degree < 1 or roots.size != degree:
+        return 0
+    return int(np.count_nonzero(roots >= n_s))
+
+
+def kind_pad_root(maker, n_s, eta, options):
+    """A hard word within t of a full-length codeword that differs from it on
+    pads, so vector 0's q1 splits with roots at e >= N_s.
+
+    Mode plain: the real symbols are that codeword, plus ``errors`` random
+    errors, and no vector qualifies. Mode rescue: t+1 errors against the sent
+    codeword, one of them the LRB of flip candidate target_rank, so a flipped
+    vector qualifies after vector 0 fails on its pad roots.
+    """
+    code = maker.code
+    rng = maker.rng
+    t = code.t
+    pads = ORDER - n_s
+    mode = options.get("mode", "plain")
+    for _ in range(PAD_ROOT_TRIES):
+        pad_count = options.get("pad_errors", int(rng.integers(1, min(t, pads) + 1)))
+        if not 1 <= pad_count <= min(t, pads):
+            raise ValueError(f"pad_errors {pad_count} outside 1 .. {min(t, pads)}")
+        codeword = maker.codeword(n_s)
+        hard = codeword.copy()
+        magnitudes = maker.magnitudes(n_s, 4, REL_MAX)
+        pad_positions = rng.choice(pads, pad_count, replace=False)
+        expect = {"success": False, "none_qualified": True}
+
+        if mode == "rescue":
+            if eta < 1:
+                raise ValueError("pad_root rescue needs ETA of at least 1")
+            hard, magnitudes, target = maker.flip_candidates(codeword, eta, options.get(
+                "target_rank", int(rng.integers(0, eta))), 0)
+            candidates = np.flatnonzero(magnitudes.min(axis=1) < 4)
+            others = maker.positions(n_s, code.nsym - pad_count, exclude=candidates)
+            real = np.concatenate([[target], others])
+            flipped_bit = int(codeword[target] ^ hard[target])
+            support = np.concatenate([pad_positions, pads + real])
+            difference = _support_codeword(code, support, pads + target, flipped_bit)[pads:]
+            # t+1 errors against the sent word, the rest left on the pad side
+            moved = np.concatenate([[target], others[:t]])
+            hard = codeword.copy()
+            hard[moved] ^= difference[moved]
+            expect = {"success": True, "exact": True, "redraw_hard": True}
+            if "target_rank" in options:
+                expect["flip_rank"] = options["target_rank"]
+        else:
+            count = options.get("errors", 0)
+            if pad_count + count > t:
+                raise ValueError("pad_errors and errors exceed t")
+            real = maker.positions(n_s, code.nsym + 1 - pad_count)
+            support = np.concatenate([pad_positions, pads + real])
+            difference = _support_codeword(code, support, int(pads + real[0]),
+                                           int(maker.error_values(1)[0]))[pads:]
+            hard ^= difference
+            errors = maker.positions(n_s, count, exclude=real)
+            values = maker.error_values(count)
+            hard[errors] ^= values
+            errored_bits = symbol_bits(values) == 1
+            magnitudes[errors] = np.where(errored_bits, maker.magnitudes(count, 0, 3), magnitudes[errors])
+
+        draft = _draft(maker, codeword, hard, magnitudes, expect)
+        if _vector0_pad_roots(code, draft.llr, n_s, eta) > 0:
+            return draft
+    raise ValueError(f"pad_root: vector 0 had no pad root in {PAD_ROOT_TRIES} draws")
+
+
 KINDS = {
     "clean":         kind_clean,
     "awgn":          kind_awgn,
@@ -314,4 +412,5 @@ KINDS = {
     "len_early":     kind_len_early,
     "len_late":      kind_len_late,
     "exact_t":       kind_exact_t,
+    "pad_root":      kind_pad_root,
 }

@@ -26,6 +26,7 @@ module rbl_apb_master
 
   bit          busy       = 1'b0;
   int unsigned last_cycle = 0;
+  int          prot_value = -1;
 
   initial begin
     o_psel    = 1'b0;
@@ -55,7 +56,7 @@ module rbl_apb_master
     o_paddr   = addr;
     o_pwdata  = write ? wdata : {DATA_W{1'bx}};
     o_pstrb   = write ? strb : 4'b0000;
-    o_pprot   = 3'($urandom_range(7));
+    o_pprot   = prot_value < 0 ? 3'($urandom_range(7)) : 3'(prot_value);
     @(posedge i_clk);
     #1;
 

@@ -54,6 +54,11 @@ module rbl_axis_sink
     wait (stall_left == 0);
   endtask
 
+  // Holds ready low until released, without waiting
+  task automatic hold(input bit on);
+    stall_left = on ? 32'h7FFF_FFFF : 0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Ready generation
   // ---------------------------------------------------------------------------

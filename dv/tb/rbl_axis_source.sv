@@ -81,4 +81,38 @@ module rbl_axis_source
     o_tlast  = 1'bx;
   endtask
 
+  // As send, without gaps, giving up after limit cycles of low tready. A
+  // beat that was not taken is withdrawn at the drive point of return.
+  task automatic send_within(input logic [DATA_W-1:0] data, input logic [TAG_W-1:0] user,
+                             input logic last, input int limit, output bit taken,
+                             output int unsigned cycle);
+    int waited;
+    o_tvalid = 1'b1;
+    o_tdata  = data;
+    o_tuser  = user;
+    o_tlast  = last;
+    taken    = 1'b0;
+    waited   = 0;
+    forever begin
+      @(negedge i_clk);
+      if (i_tready) begin
+        taken = 1'b1;
+        break;
+      end
+      @(posedge i_clk);
+      #1;
+      waited++;
+      if (waited >= limit) break;
+    end
+    cycle = i_cycle;
+
+    if (taken) begin
+      @(posedge i_clk);
+      #1;
+    end
+    o_tvalid = 1'b0;
+    o_tdata  = {DATA_W{1'bx}};
+    o_tlast  = 1'bx;
+  endtask
+
 endmodule

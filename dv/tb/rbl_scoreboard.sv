@@ -161,7 +161,7 @@ module rbl_scoreboard
   // Completing beats must be at least ADMIT_PERIOD cycles apart
   task automatic note_frame_done(input int unsigned cycle);
     int unsigned previous;
-    if (input_done_cycle.size() > 0) begin
+    if (input_done_cycle.size() > pace_first) begin
       previous = input_done_cycle[input_done_cycle.size()-1];
       if (cycle - previous < ADMIT_PERIOD)
         tb_error($sformatf(
@@ -172,6 +172,31 @@ module rbl_scoreboard
                  ));
     end
     input_done_cycle.push_back(cycle);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset under traffic
+  // ---------------------------------------------------------------------------
+  // A reset loses every word whose status beat has not been transferred. Each
+  // beat of a word cut inside its output has already been compared, and the
+  // word is then dropped without its word checks. Pacing and the counter model
+  // restart in the first cycle out of reset.
+  int          pace_first    = 0;
+  int unsigned count_from    = 0;
+  int          words_lost    = 0;
+  int          partial_drops = 0;
+
+  task automatic drop_for_reset(input int next_word, input int unsigned first_cycle);
+    if (beat_index > 0) partial_drops++;
+    words_lost += next_word - words_out;
+    words_out  = next_word;
+    beat_index = 0;
+    seen_data.delete();
+    seen_user.delete();
+    while (input_done_cycle.size() < next_word) input_done_cycle.push_back(0);
+    pace_first = input_done_cycle.size();
+    count_from = first_cycle;
+    interp_start_cycle.delete();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -460,17 +485,20 @@ module rbl_scoreboard
   function automatic int words_in_flight(int unsigned cycle);
     int count;
     count = 0;
-    foreach (input_start_cycle[i]) if (input_start_cycle[i] < cycle) count++;
-    foreach (status_cycle[i]) if (status_cycle[i] < cycle) count--;
+    foreach (input_start_cycle[i])
+      if (input_start_cycle[i] < cycle && input_start_cycle[i] >= count_from) count++;
+    foreach (status_cycle[i]) if (status_cycle[i] < cycle && status_cycle[i] >= count_from) count--;
     return count;
   endfunction
 
   function automatic void counters_before(int unsigned cycle,
                                           output int unsigned values[COUNTER_COUNT]);
     foreach (values[i]) values[i] = 0;
-    foreach (input_done_cycle[i]) if (input_done_cycle[i] < cycle) values[CNT_FRAMES_IN]++;
+    foreach (input_done_cycle[i])
+      if (input_done_cycle[i] < cycle && input_done_cycle[i] >= count_from) values[CNT_FRAMES_IN]++;
     foreach (status_cycle[i]) begin
       if (status_cycle[i] >= cycle) break;
+      if (status_cycle[i] < count_from) continue;
       values[CNT_FRAMES_OUT]++;
       if (status_seen[i].success) values[CNT_SUCCESSES]++;
       if (status_seen[i].fallback) values[CNT_FALLBACKS]++;

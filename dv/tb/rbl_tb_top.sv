@@ -194,6 +194,11 @@ module rbl_tb_top
   bit    skip_frames_in = 1'b0;
   int    watchdog       = 20_000;
   int    drain_cycles   = 2_000;
+  string cfg_mode       = "between";
+  string reset_mode     = "";
+  int    reset_frame    = 4;
+  int    reset_every    = 0;
+  bit    snap_align     = 1'b0;
 
   task automatic read_knobs();
     int flag;
@@ -216,6 +221,11 @@ module rbl_tb_top
     void'($value$plusargs("probe_every=%d", probe_every));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("drain=%d", drain_cycles));
+    void'($value$plusargs("cfg_mode=%s", cfg_mode));
+    void'($value$plusargs("reset_mode=%s", reset_mode));
+    void'($value$plusargs("reset_frame=%d", reset_frame));
+    void'($value$plusargs("reset_every=%d", reset_every));
+    snap_align     = $test$plusargs("snap_align");
     if ($value$plusargs("latency_check=%d", flag)) latency_check = (flag != 0);
     sink_toggle    = $test$plusargs("sink_toggle");
     tput_check     = $test$plusargs("tput_check");
@@ -224,6 +234,11 @@ module rbl_tb_top
     skip_frames_in = $test$plusargs("probe_skip_frames_in");
     if (src_mode != "always" && src_mode != "gaps" && src_mode != "stall" && src_mode != "rated")
       tb_error($sformatf("unknown +src_mode=%s", src_mode));
+    if (cfg_mode != "between" && cfg_mode != "in_frame" && cfg_mode != "first_beat")
+      tb_error($sformatf("unknown +cfg_mode=%s", cfg_mode));
+    if (reset_mode != "" && reset_mode != "idle" && reset_mode != "frame" && reset_mode != "output"
+        && reset_mode != "full" && reset_mode != "mixed")
+      tb_error($sformatf("unknown +reset_mode=%s", reset_mode));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -415,35 +430,142 @@ module rbl_tb_top
     current_ns  = 255;
   endtask
 
+  // Register values out of reset with ETA and NS at their reset values
+  function automatic void reset_map(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] value,
+                                    output logic error);
+    value = '0;
+    error = 1'b0;
+    case (addr)
+      REG_ETA:         value = 32'(ETA_MAX);
+      REG_NS:          value = 32'd255;
+      REG_SNAPSHOT:    value = '0;
+      REG_STATUS:      value = 32'h1;
+      REG_BUILD_CODE:  value = build_code();
+      REG_BUILD_FIELD: value = 32'(FIELD_POLY & 'h1FF);
+      default: begin
+        error = !((addr >= REG_COUNT_BASE && addr < REG_COUNT_BASE + 4 * COUNTER_COUNT)
+                  || (addr >= REG_SHADOW_BASE && addr < REG_SHADOW_BASE + 4 * COUNTER_COUNT))
+                || addr[1:0] != 2'b00;
+      end
+    endcase
+  endfunction
+
+  task automatic register_map_test();
+    logic [APB_ADDR_W-1:0] odd[12];
+    logic [APB_ADDR_W-1:0] read_only[15];
+    int                    good_ns[5];
+    int                    bad_ns[5];
+    logic [31:0]           value;
+    logic                  error;
+    tb_info("register map test");
+
+    // every word offset of the first 256 bytes, then partial decodes
+    for (int offset = 0; offset < 'h100; offset += 4) begin
+      reset_map(12'(offset), value, error);
+      reg_expect(12'(offset), value, error, "offset sweep");
+    end
+    odd = '{12'h001, 12'h002, 12'h003, 12'h006, 12'h00D, 12'h022, 12'h041, 12'h400, 12'h404,
+            12'h820, 12'hC40, 12'hFFF};
+    foreach (odd[i]) reg_expect(odd[i], 32'h0, 1'b1, "unmapped offset");
+
+    // ETA values and strobe merges
+    for (int eta = 0; eta <= ETA_MAX; eta++) begin
+      reg_write(REG_ETA, 32'(eta), 4'hF, 1'b0, "ETA in range");
+      reg_expect(REG_ETA, 32'(eta), 1'b0, "ETA read back");
+    end
+    for (int eta = ETA_MAX + 1; eta < 16; eta++)
+      reg_write(REG_ETA, 32'(eta), 4'hF, 1'b1, "ETA above ETA_MAX");
+    reg_write(REG_ETA, 32'h13, 4'hF, 1'b1, "ETA 0x13");
+    reg_write(REG_ETA, 32'h0000_0100, 4'h3, 1'b1, "ETA bit 8 by strobe");
+    reg_write(REG_ETA, 32'hFFFF_FF00, 4'hE, 1'b1, "ETA upper bytes by strobe");
+    reg_write(REG_ETA, 32'h8000_0000, 4'h8, 1'b1, "ETA bit 31 by strobe");
+    reg_write(REG_ETA, 32'hFFFF_FF01, 4'h1, 1'b0, "ETA low byte only");
+    reg_expect(REG_ETA, 32'h1, 1'b0, "ETA after low-byte write");
+    reg_write(REG_ETA, 32'h0000_0002, 4'hE, 1'b0, "ETA upper bytes zero");
+    reg_expect(REG_ETA, 32'h1, 1'b0, "ETA kept by masked strobes");
+
+    // NS limits and strobe merges
+    good_ns = '{NSYM + 1, NSYM + 2, 128, 254, 255};
+    bad_ns  = '{0, 1, NSYM - 1, NSYM, 256};
+    foreach (good_ns[i]) begin
+      reg_write(REG_NS, 32'(good_ns[i]), 4'hF, 1'b0, "NS in range");
+      reg_expect(REG_NS, 32'(good_ns[i]), 1'b0, "NS read back");
+    end
+    foreach (bad_ns[i]) reg_write(REG_NS, 32'(bad_ns[i]), 4'hF, 1'b1, "NS out of range");
+    reg_expect(REG_NS, 32'd255, 1'b0, "NS after refused writes");
+    reg_write(REG_NS, 32'h0000_0164, 4'h1, 1'b0, "NS low byte of 0x164");
+    reg_expect(REG_NS, 32'h64, 1'b0, "NS after low-byte write");
+    reg_write(REG_NS, 32'h0000_0100, 4'h2, 1'b1, "NS bit 8 by strobe");
+    reg_write(REG_NS, 32'h0000_0000 | 32'(NSYM), 4'h1, 1'b1, "NS at NSYM by strobe");
+    reg_write(REG_NS, 32'hAB00_0000, 4'h8, 1'b1, "NS top byte by strobe");
+    reg_expect(REG_NS, 32'h64, 1'b0, "NS after refused strobe writes");
+
+    // read-only registers and aliases of the writable ones
+    read_only = '{REG_STATUS, REG_BUILD_CODE, REG_BUILD_FIELD, 12'h020, 12'h024, 12'h028, 12'h02C,
+                  12'h030, 12'h034, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054};
+    foreach (read_only[i]) reg_write(read_only[i], 32'hFFFF_FFFF, 4'hF, 1'b1, "read-only register");
+    reg_write(12'h400, 32'h0, 4'hF, 1'b1, "alias of ETA");
+    reg_write(12'h804, 32'(NSYM + 3), 4'hF, 1'b1, "alias of NS");
+    reg_write(12'h001, 32'h0, 4'hF, 1'b1, "ETA offset plus one");
+    reg_write(12'h005, 32'(NSYM + 3), 4'hF, 1'b1, "NS offset plus one");
+    reg_write(12'h108, 32'h1, 4'hF, 1'b1, "alias of SNAPSHOT");
+    reg_expect(REG_ETA, 32'h1, 1'b0, "ETA after unmapped writes");
+    reg_expect(REG_NS, 32'h64, 1'b0, "NS after unmapped writes");
+    reg_write(REG_SNAPSHOT, 32'h0, 4'hF, 1'b0, "SNAPSHOT write of zero");
+    reg_write(REG_SNAPSHOT, 32'hFFFF_FFFF, 4'hF, 1'b0, "SNAPSHOT write of ones");
+    reg_expect(REG_SNAPSHOT, 32'h0, 1'b0, "SNAPSHOT reads zero");
+    for (int offset = REG_STATUS; offset < 'h58; offset += 4) begin
+      reset_map(12'(offset), value, error);
+      if (!error) reg_expect(12'(offset), value, 1'b0, "read-only register after writes");
+    end
+
+    // PPROT has no effect
+    for (int prot = 0; prot < 8; prot++) begin
+      u_apb.prot_value = prot;
+      reg_write(REG_ETA, 32'(prot % (ETA_MAX + 1)), 4'hF, 1'b0, "ETA write with PPROT");
+      reg_expect(REG_ETA, 32'(prot % (ETA_MAX + 1)), 1'b0, "ETA read with PPROT");
+      reg_write(REG_STATUS, 32'h0, 4'hF, 1'b1, "STATUS write with PPROT");
+    end
+    u_apb.prot_value = -1;
+
+    reg_write(REG_ETA, 32'(ETA_MAX), 4'hF, 1'b0, "ETA restore");
+    reg_write(REG_NS, 32'd255, 4'hF, 1'b0, "NS restore");
+    current_eta = ETA_MAX;
+    current_ns  = 255;
+  endtask
+
   task automatic check_counters();
     logic [31:0] data;
     logic        error;
     string       names[COUNTER_COUNT];
+    int unsigned expected[COUNTER_COUNT];
     names = '{"FRAMES_IN", "FRAMES_OUT", "SUCCESSES", "FALLBACKS", "CORRECTED", "LEN_ERRORS"};
     if (!u_scoreboard.exp_counters_valid) return;
+    if (resets_done > 0) u_scoreboard.counters_before(cycle + 1, expected);
+    else foreach (expected[i]) expected[i] = u_scoreboard.exp_counters[i];
 
     for (int index = 0; index < COUNTER_COUNT; index++) begin
       u_apb.read(REG_COUNT_BASE + 12'(4 * index), data, error);
-      if (error || data != 32'(u_scoreboard.exp_counters[index]))
+      if (error || data != 32'(expected[index]))
         tb_error($sformatf(
                  "counter %s reads %0d err %0d, expected %0d",
                  names[index],
                  data,
                  error,
-                 u_scoreboard.exp_counters[index]
+                 expected[index]
                  ));
     end
 
     reg_write(REG_SNAPSHOT, 32'h1, 4'hF, 1'b0, "SNAPSHOT");
     for (int index = 0; index < COUNTER_COUNT; index++) begin
       u_apb.read(REG_SHADOW_BASE + 12'(4 * index), data, error);
-      if (error || data != 32'(u_scoreboard.exp_counters[index]))
+      if (error || data != 32'(expected[index]))
         tb_error($sformatf(
                  "shadow %s reads %0d err %0d, expected %0d",
                  names[index],
                  data,
                  error,
-                 u_scoreboard.exp_counters[index]
+                 expected[index]
                  ));
     end
     reg_expect(REG_STATUS, 32'h1, 1'b0, "status at the end");
@@ -510,6 +632,272 @@ module rbl_tb_top
   endtask
 
   // ---------------------------------------------------------------------------
+  // Reset under traffic
+  // ---------------------------------------------------------------------------
+  int          resets_done      = 0;
+  int unsigned first_beat_due   = 0;
+  bit          reset_check_busy = 1'b0;
+  int          full_statuses    = 0;
+  int          first_beats      = 0;
+  int          first_beats_due  = 0;
+  int          next_reset       = -1;
+  string       mixed_modes[4]   = '{"frame", "output", "full", "idle"};
+
+  // Kind of the next reset; mixed takes the four in turn
+  function automatic string next_reset_kind();
+    if (reset_mode == "mixed") return mixed_modes[resets_done%4];
+    return reset_mode;
+  endfunction
+
+  // Registers in the cycles after a reset, the first read in the first cycle
+  task automatic check_after_reset(input int unsigned first);
+    logic [31:0] data;
+    logic        error;
+    int          in_flight;
+    reset_check_busy = 1'b1;
+    u_apb.read(REG_ETA, data, error);
+    if (u_apb.last_cycle != first)
+      tb_error($sformatf("first access after reset in cycle %0d, expected %0d", u_apb.last_cycle,
+                         first));
+    if (error || data != 32'(ETA_MAX))
+      tb_error($sformatf("ETA reads %0d err %0d after reset, a write held in reset was taken",
+                         data, error));
+    reg_expect(REG_NS, 32'd255, 1'b0, "NS after reset");
+    reg_expect(REG_BUILD_CODE, build_code(), 1'b0, "build code after reset");
+    for (int index = 0; index < COUNTER_COUNT; index++) begin
+      u_apb.read(REG_COUNT_BASE + 12'(4 * index), data, error);
+      probe_compare("counter after reset", index, u_apb.last_cycle, data, error);
+      reg_expect(REG_SHADOW_BASE + 12'(4 * index), 32'h0, 1'b0, "shadow after reset");
+    end
+    u_apb.read(REG_STATUS, data, error);
+    in_flight = u_scoreboard.words_in_flight(u_apb.last_cycle);
+    if (error || data != {24'h0, 4'(in_flight), 3'b000, in_flight == 0})
+      tb_error($sformatf("STATUS %08x after reset, %0d in flight", data, in_flight));
+    reset_check_busy = 1'b0;
+  endtask
+
+  // Resets the block from a drive point. Returns at the drive point of the
+  // cycle before the first cycle out of reset.
+  task automatic reset_traffic(input string where);
+    int          eta;
+    int          ns;
+    int unsigned first;
+    tb_info($sformatf("reset %s, %0d frames in, %0d words out", where, frames_started,
+                      u_scoreboard.words_out));
+    apply_reset($urandom_range(6, 1));
+    u_sink.hold(1'b0);
+    first = cycle + 1;
+    u_scoreboard.drop_for_reset(frames_started, first);
+    resets_done++;
+    first_beat_due = 0;
+    next_reset     = reset_every > 0 ? frames_started + reset_every : -1;
+
+    // A frame that needs other settings waits for them, and its own first
+    // access is then the first write.
+    if (current_eta != ETA_MAX || current_ns != 255) begin
+      eta         = current_eta;
+      ns          = current_ns;
+      current_eta = ETA_MAX;
+      current_ns  = 255;
+      configure(eta, ns);
+    end else begin
+      fork
+        check_after_reset(first);
+      join_none
+      first_beat_due = first;
+      first_beats_due++;
+    end
+  endtask
+
+  // Statuses under a held sink until the first beat of a frame is refused
+  task automatic report_full(input int unsigned at);
+    logic [31:0] data;
+    logic        error;
+    int          in_flight;
+    u_apb.read(REG_STATUS, data, error);
+    in_flight = u_scoreboard.words_in_flight(u_apb.last_cycle);
+    tb_info($sformatf("input full in cycle %0d, STATUS %08x, %0d words in flight", at, data,
+                      in_flight));
+    if (error || data != {24'h0, 4'(in_flight), 3'b000, in_flight == 0})
+      tb_error($sformatf("STATUS %08x with the input full, %0d in flight", data, in_flight));
+    if (in_flight < SLOT_COUNT)
+      tb_error($sformatf("first beat refused with only %0d words in flight", in_flight));
+    full_statuses++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Settings moved into the previous frame
+  // ---------------------------------------------------------------------------
+  int cfg_moves = 0;
+  int cfg_meets = 0;
+
+  // Index of the C line that follows the frame starting at item first, or -1
+  function automatic int pending_config(input int first, output int frame_items);
+    int index;
+    index = first;
+    while (index < item_kind.size() && !(item_kind[index] == ITEM_BEAT && item_last[index]))
+      index++;
+    frame_items = index - first + 1;
+    if (index + 1 < item_kind.size() && item_kind[index+1] == ITEM_CONFIG) return index + 1;
+    return -1;
+  endfunction
+
+  task automatic configure_ordered(input int eta, input int ns, input bit ns_first);
+    wait (!reset_check_busy);
+    if (ns_first) begin
+      reg_write(REG_NS, 32'(ns), 4'hF, 1'b0, "NS inside a frame");
+      reg_write(REG_ETA, 32'(eta), 4'hF, 1'b0, "ETA inside a frame");
+    end else begin
+      reg_write(REG_ETA, 32'(eta), 4'hF, 1'b0, "ETA inside a frame");
+      reg_write(REG_NS, 32'(ns), 4'hF, 1'b0, "NS inside a frame");
+    end
+    current_eta = eta;
+    current_ns  = ns;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counter accesses aligned with increments
+  // ---------------------------------------------------------------------------
+  // Meetings by offset of the increment from the access cycle (-1, 0, +1)
+  int status_snap_meets[3];
+  int status_read_meets[3];
+  int frame_snap_meets [3];
+  int frame_read_meets [3];
+
+  task automatic aligned_access(input bit snapshot, input int index, output int unsigned at,
+                                output logic [31:0] data, output logic error);
+    if (snapshot) begin
+      reg_write(REG_SNAPSHOT, 32'h1, 4'hF, 1'b0, "SNAPSHOT at an increment");
+      data  = '0;
+      error = 1'b0;
+    end else begin
+      u_apb.read(REG_COUNT_BASE + 12'(4 * index), data, error);
+    end
+    at = u_apb.last_cycle;
+  endtask
+
+  // Checked once the increment has been noted by the scoreboard
+  task automatic check_aligned(input bit snapshot, input int index, input int unsigned at,
+                               input logic [31:0] data, input logic error);
+    logic [31:0] shadow;
+    logic        shadow_error;
+    if (!snapshot) begin
+      probe_compare("counter read at an increment", index, at, data, error);
+      return;
+    end
+    for (int counter = 0; counter < COUNTER_COUNT; counter++) begin
+      u_apb.read(REG_SHADOW_BASE + 12'(4 * counter), shadow, shadow_error);
+      probe_compare("shadow of a snapshot at an increment", counter, at, shadow, shadow_error);
+    end
+  endtask
+
+  // Holds the sink off a status beat so that it is taken one cycle before,
+  // in, or one cycle after the access phase of a SNAPSHOT write or a counter
+  // read. Ready is forced two time units after the edge, after the sink has
+  // drawn its own.
+  task automatic align_status_beats();
+    int          turn;
+    int          offset;
+    int          index;
+    int          seen;
+    bit          snapshot;
+    int unsigned at;
+    int unsigned beat;
+    logic [31:0] data;
+    logic        error;
+    int          statuses;
+    turn = 0;
+    while (!traffic_done) begin
+      @(posedge clk);
+      #2;
+      if (!(m_tvalid && m_tlast) || u_apb.busy) continue;
+      snapshot = (turn % 2 == 0);
+      offset   = (turn / 2) % 3 - 1;
+      index    = 1 + (turn / 6) % (COUNTER_COUNT - 1);
+      turn++;
+      u_sink.o_tready = 1'b0;
+      statuses        = u_scoreboard.status_cycle.size();
+      @(posedge clk);
+      #2;
+      u_sink.o_tready = 1'b0;
+      fork
+        aligned_access(snapshot, index, at, data, error);
+        begin
+          for (int step = -1; step < offset; step++) begin
+            @(posedge clk);
+            #2;
+            u_sink.o_tready = 1'b0;
+          end
+          u_sink.o_tready = 1'b1;
+        end
+      join
+      wait (u_scoreboard.status_cycle.size() > statuses);
+      beat = u_scoreboard.status_cycle[statuses];
+      seen = int'(beat) - int'(at);
+      if (seen >= -1 && seen <= 1) begin
+        if (snapshot) status_snap_meets[seen+1]++;
+        else status_read_meets[seen+1]++;
+      end
+      check_aligned(snapshot, index, at, data, error);
+    end
+  endtask
+
+  // Sends a completing beat one cycle before, in, or one cycle after the
+  // access phase of a SNAPSHOT write or a FRAMES_IN read
+  int          frame_turn = 0;
+  bit          frame_snapshot;
+  int unsigned frame_access;
+  logic [31:0] frame_data;
+  logic        frame_error;
+
+  task automatic send_aligned(input int item, output int unsigned accepted);
+    int          offset;
+    int          gaps;
+    int          seen;
+    int unsigned previous;
+
+    previous = u_scoreboard.input_done_cycle.size() > 0 ?
+        u_scoreboard.input_done_cycle[u_scoreboard.input_done_cycle.size()-1] : 0;
+    while (cycle < previous + ADMIT_PERIOD + 2) u_source.idle(1);
+    wait (!u_apb.busy);
+    frame_snapshot = (frame_turn % 2 == 0);
+    offset         = (frame_turn / 2) % 3 - 1;
+    frame_turn++;
+    gaps             = u_source.gap_pct;
+    u_source.gap_pct = 0;
+    fork
+      aligned_access(frame_snapshot, CNT_FRAMES_IN, frame_access, frame_data, frame_error);
+      begin
+        u_source.idle(offset + 1);
+        u_source.send(item_data[item], item_user[item], item_last[item], accepted);
+      end
+    join
+    u_source.gap_pct = gaps;
+    seen = int'(accepted) - int'(frame_access);
+    if (seen >= -1 && seen <= 1) begin
+      if (frame_snapshot) frame_snap_meets[seen+1]++;
+      else frame_read_meets[seen+1]++;
+    end
+  endtask
+
+  task automatic report_alignment();
+    string text;
+    text = $sformatf(
+        "meetings at -1/0/+1: status and snapshot %0d/%0d/%0d, status and read %0d/%0d/%0d, ",
+        status_snap_meets[0], status_snap_meets[1], status_snap_meets[2], status_read_meets[0],
+        status_read_meets[1], status_read_meets[2]);
+    text = {text, $sformatf("frame and snapshot %0d/%0d/%0d, frame and read %0d/%0d/%0d",
+                            frame_snap_meets[0], frame_snap_meets[1], frame_snap_meets[2],
+                            frame_read_meets[0], frame_read_meets[1], frame_read_meets[2])};
+    tb_info(text);
+    for (int offset = 0; offset < 3; offset++) begin
+      if (status_snap_meets[offset] == 0 || status_read_meets[offset] == 0
+          || frame_snap_meets[offset] == 0 || frame_read_meets[offset] == 0)
+        tb_error($sformatf("no aligned meeting at offset %0d", offset - 1));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Stimulus player
   // ---------------------------------------------------------------------------
   typedef enum int {
@@ -530,54 +918,185 @@ module rbl_tb_top
     current_ns  = ns;
   endtask
 
+  // Waits for a word in the middle of its output, then resets
+  task automatic reset_in_output();
+    if (u_scoreboard.words_out >= frames_started) begin
+      tb_error("no word left in flight to cut inside its output");
+      return;
+    end
+    forever begin
+      u_source.idle(1);
+      if (u_scoreboard.beat_index == 0) continue;
+      u_source.idle($urandom_range(20));
+      if (u_scoreboard.beat_index > 0) break;
+    end
+    reset_traffic("inside an output packet");
+  endtask
+
+  // The first beat after a reset goes in the first cycle out of reset
+  task automatic send_first_after_reset(input int item, output int unsigned accepted);
+    int gaps;
+    gaps             = u_source.gap_pct;
+    u_source.gap_pct = 0;
+    u_source.idle(1);
+    u_source.send(item_data[item], item_user[item], item_last[item], accepted);
+    u_source.gap_pct = gaps;
+    if (accepted != first_beat_due)
+      tb_error($sformatf("first beat after reset taken in cycle %0d, first cycle out of reset %0d",
+                         accepted, first_beat_due));
+    first_beat_due = 0;
+    first_beats++;
+  endtask
+
   // Plays the stimulus from the start, stopping after beat_limit beats when it
   // is nonzero.
   task automatic play(input int beat_limit);
     frame_state_e state;
     int           beats;
     int           frame_beat;
+    int           frame_first;
+    int           frame_items;
+    int           frame_ns;
+    int           frame_eta;
     int           stall_beat;
+    int           cfg_item;
+    int           cfg_beat;
+    int           reset_beat;
+    int           gaps;
     int unsigned  accepted;
     int unsigned  start_cycle;
     bit           completing;
+    bit           cutting;
+    bit           full_armed;
+    bit           taken;
+    bit           aligned;
+    bit           skip[];
 
     state          = FRAME_IDLE;
     beats          = 0;
     frame_beat     = 0;
+    frame_first    = 0;
+    frame_ns       = current_ns;
+    frame_eta      = current_eta;
     stall_beat     = -1;
+    cfg_item       = -1;
+    cfg_beat       = -1;
+    reset_beat     = -1;
+    cutting        = 1'b0;
+    full_armed     = 1'b0;
+    aligned        = 1'b0;
     frames_started = 0;
     frames_done    = 0;
     start_cycle    = cycle;
+    next_reset     = reset_mode != "" ? reset_frame : -1;
+    skip           = new[item_kind.size()];
     frame_lag.delete();
 
     foreach (item_kind[i]) begin
       if (beat_limit > 0 && beats >= beat_limit) break;
+      if (skip[i]) continue;
+
+      // rest of a frame cut by reset
+      if (cutting) begin
+        if (item_kind[i] == ITEM_BEAT && item_last[i]) cutting = 1'b0;
+        continue;
+      end
 
       if (item_kind[i] == ITEM_CONFIG) begin
         configure(item_value[i] / 256, item_value[i] % 256);
+        first_beat_due = 0;
         continue;
       end
 
       // first beat of a frame
       if (state == FRAME_IDLE) begin
-        if (src_mode == "rated") begin
+        if (reset_mode != "" && frames_started == next_reset && !full_armed && reset_beat < 0) begin
+          case (next_reset_kind())
+            "idle": begin
+              wait (u_scoreboard.words_out >= frames_started);
+              u_source.idle(8);
+              reset_traffic("with the block idle");
+            end
+            "output": reset_in_output();
+            "full": begin
+              u_sink.hold(1'b1);
+              full_armed = 1'b1;
+            end
+            default: reset_beat = $urandom_range(current_ns - 2, 1);
+          endcase
+        end
+        if (src_mode == "rated" && first_beat_due == 0) begin
           frame_due = start_cycle + int'(frames_started) * src_period;
           if (cycle < frame_due) u_source.idle(frame_due - cycle);
         end
-        stall_beat = -1;
+        frame_ns    = current_ns;
+        frame_eta   = current_eta;
+        frame_first = i;
+        stall_beat  = -1;
         if (src_mode == "stall" && $urandom_range(99) < stall_pct)
-          stall_beat = $urandom_range(current_ns - 2, 1);
+          stall_beat = $urandom_range(frame_ns - 2, 1);
+
+        cfg_item = -1;
+        cfg_beat = -1;
+        if (cfg_mode != "between" && first_beat_due == 0 && !full_armed) begin
+          cfg_item = pending_config(i, frame_items);
+          if (cfg_item >= 0) begin
+            skip[cfg_item] = 1'b1;
+            cfg_beat = (cfg_mode == "in_frame" && frame_items > 1) ?
+                $urandom_range(frame_items - 1, 1) : 0;
+          end
+        end
       end
       if (state == FRAME_BODY && frame_beat + 1 == stall_beat)
         u_source.idle($urandom_range(stall_max, stall_min));
 
-      u_source.send(item_data[i], item_user[i], item_last[i], accepted);
+      // settings of the next frame, written inside this one
+      if (cfg_item >= 0 && cfg_beat > 0 && i - frame_first == cfg_beat) begin
+        configure_ordered(item_value[cfg_item] / 256, item_value[cfg_item] % 256,
+                          cfg_moves % 2 == 1);
+        cfg_moves++;
+        cfg_item = -1;
+      end
+
+      if (state == FRAME_IDLE && first_beat_due != 0) begin
+        send_first_after_reset(i, accepted);
+      end else if (state == FRAME_IDLE && cfg_item >= 0 && cfg_beat == 0) begin
+        // The write meets the first beat, so this frame keeps the old values.
+        fork
+          configure_ordered(item_value[cfg_item] / 256, item_value[cfg_item] % 256,
+                            cfg_moves % 2 == 1);
+        join_none
+        gaps             = u_source.gap_pct;
+        u_source.gap_pct = 0;
+        u_source.idle(1);
+        u_source.send(item_data[i], item_user[i], item_last[i], accepted);
+        u_source.gap_pct = gaps;
+        if (accepted == u_apb.last_cycle) cfg_meets++;
+        cfg_moves++;
+        cfg_item = -1;
+      end else if (state == FRAME_IDLE && full_armed) begin
+        u_source.send_within(item_data[i], item_user[i], item_last[i], 4 * WORD_PERIOD, taken,
+                             accepted);
+        if (!taken) begin
+          report_full(accepted);
+          reset_traffic("with every slot full");
+          full_armed = 1'b0;
+          if (first_beat_due != 0) send_first_after_reset(i, accepted);
+          else u_source.send(item_data[i], item_user[i], item_last[i], accepted);
+        end
+      end else if (snap_align && state == FRAME_BODY
+                   && (item_last[i] || frame_beat + 1 == frame_ns - 1)) begin
+        send_aligned(i, accepted);
+        aligned = 1'b1;
+      end else begin
+        u_source.send(item_data[i], item_user[i], item_last[i], accepted);
+      end
       beats++;
 
       completing = 1'b0;
       case (state)
         FRAME_IDLE: begin
-          u_scoreboard.note_frame_start(item_user[i], current_eta, current_ns, accepted);
+          u_scoreboard.note_frame_start(item_user[i], frame_eta, frame_ns, accepted);
           frames_started++;
           frame_beat = 0;
           state      = FRAME_BODY;
@@ -585,10 +1104,21 @@ module rbl_tb_top
         end
         FRAME_BODY: begin
           frame_beat++;
-          completing = item_last[i] || frame_beat == current_ns - 1;
+          completing = item_last[i] || frame_beat == frame_ns - 1;
         end
         default: if (item_last[i]) state = FRAME_IDLE;
       endcase
+
+      // reset inside this frame, which is then lost with the rest of its beats
+      if (state == FRAME_BODY && !completing && frame_beat == reset_beat) begin
+        reset_beat = -1;
+        reset_traffic("inside a frame");
+        if (cfg_item >= 0) skip[cfg_item] = 1'b0;
+        cfg_item = -1;
+        cutting  = !item_last[i];
+        state    = FRAME_IDLE;
+        continue;
+      end
 
       if (completing) begin
         u_scoreboard.note_frame_done(accepted);
@@ -596,6 +1126,14 @@ module rbl_tb_top
         frames_done++;
         state = item_last[i] ? FRAME_IDLE : FRAME_DROP;
       end
+      if (aligned) begin
+        check_aligned(frame_snapshot, CNT_FRAMES_IN, frame_access, frame_data, frame_error);
+        aligned = 1'b0;
+      end
+    end
+    if (full_armed) begin
+      tb_info("stimulus ended before the input filled, sink released");
+      u_sink.hold(1'b0);
     end
     u_source.idle(0);
   endtask
@@ -719,6 +1257,39 @@ module rbl_tb_top
     end
   endtask
 
+  task automatic report_settings_and_resets();
+    if (cfg_mode != "between") begin
+      tb_info($sformatf("%0d setting changes written inside frames (%s), %0d met a first beat",
+                        cfg_moves, cfg_mode, cfg_meets));
+      if (cfg_moves == 0) tb_error("no setting change was moved into a frame");
+      if (cfg_mode == "first_beat" && cfg_meets != cfg_moves)
+        tb_error($sformatf("%0d of %0d setting writes missed their first beat",
+                           cfg_moves - cfg_meets, cfg_moves));
+    end
+    if (reset_mode == "") return;
+    tb_info($sformatf("%0d reset (%s), %0d words lost, %0d cut inside the output", resets_done,
+                      reset_mode, u_scoreboard.words_lost, u_scoreboard.partial_drops));
+    tb_info($sformatf("%0d first beats in the first cycle out of reset", first_beats));
+    if (first_beats != first_beats_due || first_beats == 0)
+      tb_error($sformatf("%0d first beats in the first cycle out of reset, %0d due", first_beats,
+                         first_beats_due));
+    if (reset_every == 0 && resets_done != 1)
+      tb_error($sformatf("reset %s at frame %0d never happened", reset_mode, reset_frame));
+    if (reset_every > 0 && resets_done < 2)
+      tb_error($sformatf("%0d resets, every %0d frames from frame %0d", resets_done, reset_every,
+                         reset_frame));
+    if (reset_mode == "idle" && u_scoreboard.words_lost != 0)
+      tb_error("words lost to a reset with the block idle");
+    if (reset_mode != "idle" && u_scoreboard.words_lost == 0)
+      tb_error("the reset lost no word");
+    if (reset_mode == "output" && u_scoreboard.partial_drops == 0)
+      tb_error("the reset did not cut an output packet");
+    if (reset_mode == "full" && (full_statuses == 0 || u_scoreboard.words_lost < SLOT_COUNT))
+      tb_error("the reset did not meet a full block");
+    if (reset_mode == "mixed" && (full_statuses == 0 || u_scoreboard.partial_drops == 0))
+      tb_error("the resets did not meet both a full block and an output packet");
+  endtask
+
   function automatic void finish_test();
     finishing = 1'b1;
     if (u_scoreboard.mismatches > 0)
@@ -763,7 +1334,10 @@ module rbl_tb_top
     #1;
     apply_reset(8);
     check_identity();
-    if (reg_test) register_test();
+    if (reg_test) begin
+      register_test();
+      register_map_test();
+    end
 
     // reset in mid traffic, then the same stimulus from the start
     if (reset_after > 0) begin
@@ -787,6 +1361,11 @@ module rbl_tb_top
         probe_counters();
       join_none
     end
+    if (snap_align) begin
+      fork
+        align_status_beats();
+      join_none
+    end
     play(0);
 
     if (frames_started != u_scoreboard.word_count)
@@ -804,6 +1383,8 @@ module rbl_tb_top
 
     check_counters();
     report_measurements();
+    report_settings_and_resets();
+    if (snap_align) report_alignment();
     finish_test();
   end
 
