@@ -7,6 +7,7 @@ import argparse
 import concurrent.futures
 import hashlib
 import json
+import os
 import re
 import subprocess
 import sys
@@ -298,7 +299,8 @@ def main():
     parser.add_argument("--build-dir", default="build/test", help="folder for models and logs")
     parser.add_argument("--build", choices=BUILDS, action="append", help="select a build")
     parser.add_argument("--case", action="append", help="select a case by name")
-    parser.add_argument("--jobs", type=int, default=2, help="cases run in parallel")
+    parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
+                        help="cases run in parallel")
     parser.add_argument("--no-checks", action="store_true",
                         help="skip the model, unit and coding-gain checks")
     parser.add_argument("--coverage", action="store_true",

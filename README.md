@@ -74,13 +74,15 @@ needed for `make synth` and for the RAM wrapper check, which compares
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
 | `make test` | model self-checks, unit testbenches, every top-level case in `dv/tests/cases/` on both builds, coding-gain checks |
 | `make formal` | SymbiYosys proofs of the slot scheduler |
+| `make coverage` | line and branch coverage of `rtl/` over every top-level case of both builds, and the cover points of the test plan |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make gain` | coding-gain checks of the model alone |
 | `make sweep` | the SNR sweep that found the committed Eb/N0 constants (outside CI) |
 | `make synth` | OpenROAD-flow-scripts synthesis of both builds and setup slack (outside CI) |
 
 CI runs `.ci/run`, which installs the Python packages and calls
-`make lint`, `make elab`, `make formal` and `make test`. The test command is
-`make test`.
+`make lint`, `make elab`, `make formal`, `make coverage`, `make mutants` and
+`make test`. The test command is `make test`.
 
 ## Measured results
 
@@ -95,6 +97,10 @@ come from simulation and do not depend on the machine.
 | Re-encoder, every word | 108 cycles | 332 cycles | 200 / 500 | specification section 5 |
 | Words with some vector at most t errors that are corrected (10,000 model words) | 100% | 100% | 99% | `make test` (`gain_correction_*`) |
 | Fixed-point / floating-point frame failures, 5,000 frames at 1% floating FER | 41 / 36 | 68 / 64 | within 10% | `make test` (`gain_fixed_point_*`) |
+| Line and branch coverage of `rtl/` (87 points excluded with reasons, 98.7% without) | 100%, 100% | | 90% | `make coverage` |
+| Cover points of the test plan hit | 18 of 18 | 18 of 18 | all | `make coverage` |
+| Mutants killed | 29 of 30, one proved equivalent by eqy | | | `make mutants` |
+| Slot scheduler proofs (ordering, ownership, nothing lost, every word freed within 28 cycles under the stated environment) | unbounded, pass | | | `make formal` |
 | Standard cells after synthesis | 80,424 | 117,039 | | `make synth` |
 | Area after synthesis, SRAM macros included | 1.14 mm2 | 1.60 mm2 | | `make synth` |
 | Worst setup slack at the slow corner, data pins, before placement | +2.76 ns | +2.80 ns | >= 0 at 80 MHz | `make synth` |
@@ -110,5 +116,9 @@ and route (`make pnr`) is not part of this release and has not been run.
   3.6 frames. Both variants decode the same noise realizations from seed
   4421, and 17 frames disagree. The check stays in `make test` as a known
   failure (`dv/tests/known_failures.txt`).
-- Place and route, the gate-level simulation of the routed netlist and the
-  mutation run are not yet part of the release.
+- Place and route (`make pnr`) and the gate-level simulation of the
+  synthesized netlist in Icarus have not been run. The synthesized netlist is
+  80,000 to 117,000 cells, so layout would run unit by unit or at reduced
+  sizes from one config.
+- The coverage figure counts Verilator's statement blocks and branch arms,
+  which is coarse. The corner cases rest on the cover points.
