@@ -18,17 +18,17 @@ re-encoding and its binary selection shortcut.
 One RTL top, ``rbl_lcc_top``, carries every build parameter. Two builds ship
 as thin wrappers. Their parameters are given in the table below.
 
-========================  ===========  ===========
+========================  ===============  ===============
 Parameter                 rbl_lcc_255_239  rbl_lcc_255_223
-========================  ===========  ===========
-NSYM (n-k)                16           32
-t                         8            16
-ETA_MAX                   3            4
-Test vectors              up to 8      up to 16
-WORD_PERIOD (cycles)      384          1,024
-ADMIT_PERIOD (cycles)     360          960
-Latency bound (cycles)    1,536        4,096
-========================  ===========  ===========
+========================  ===============  ===============
+NSYM (n-k)                16               32
+t                         8                16
+ETA_MAX                   3                4
+Test vectors              up to 8          up to 16
+WORD_PERIOD (cycles)      384              1,024
+ADMIT_PERIOD (cycles)     360              960
+Latency bound (cycles)    1,536            4,096
+========================  ===============  ===============
 
 The remaining parameters are FIELD_POLY (default 0x11D, must be primitive),
 FCR (first consecutive root exponent, default 0) and TAG_W (default 8). The

@@ -5,8 +5,9 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# Resets are unbuffered before placement, so only data pins are timed here.
-set_false_path -from [get_ports i_rst_n]
+# Resets are unbuffered before placement, so reset paths into registers are
+# not timed here. Reset to the gated ready and valid outputs stays timed.
+set_false_path -from [get_ports i_rst_n] -to [all_registers]
 
 puts "rbl_cells [llength [get_cells -hierarchical *]]"
 foreach scene $::env(CORNERS) {
