@@ -198,6 +198,8 @@ def run_case(case, binary, build_dir, coverage=False):
 
     command = [str(binary), f"+stim={prefix}.stim", f"+exp={prefix}.exp",
                f"+seed={case.seed}", f"+verilator+seed+{case.seed}", *SIM_ARGS, *case.plusargs]
+    if Path(f"{prefix}.cor").exists():
+        command.append(f"+cor={prefix}.cor")
     if coverage:
         command.append(f"+verilator+coverage+file+{coverage_file}")
     log = Path(f"{prefix}.log")

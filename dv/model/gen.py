@@ -13,6 +13,7 @@ import reedsolo
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from coding_gain import vector_errors  # noqa: E402
 from decoder import Code, decode_llr  # noqa: E402
 from ingest import pack_beat, split_frames  # noqa: E402
 from words import KINDS, WordMaker  # noqa: E402
@@ -155,7 +156,7 @@ def reedsolo_check(code, result, log):
 # =============================================================================
 # Case to files
 # =============================================================================
-def generate(case, log=lambda text: print(text, file=sys.stderr)):
+def generate(case, log=lambda text: print(text, file=sys.stderr), correctable=None):
     build = case["build"]
     fcr = _number(case.get("fcr", 0))
     field_poly = _number(case.get("field_poly", 0x11D))
@@ -180,6 +181,8 @@ def generate(case, log=lambda text: print(text, file=sys.stderr)):
             stim.append(f"C {eta} {n_s}")
             setting = (eta, n_s)
         output = result.output_tx()
+        sent = np.array([draft.codeword for draft in drafts])
+        best = vector_errors(code, result, sent, eta).min(axis=1)
 
         for word, draft in enumerate(drafts):
             tag = index % TAG_MODULO
@@ -198,6 +201,9 @@ def generate(case, log=lambda text: print(text, file=sys.stderr)):
             for symbol in output[word]:
                 expected.append(f"O {symbol:04X} {tag:02X} 0")
             expected.append(f"O {int(result.status[word]):04X} {tag:02X} 1")
+
+            if correctable is not None and best[word] <= code.t:
+                correctable.append(f"{index} {int(best[word])}")
 
             counters += [1, 1, int(result.success[word]), int(not result.success[word]),
                          int(result.count[word]), int(result.len_err[word])]
@@ -224,8 +230,9 @@ def main(argv=None):
 
     with open(args.case) as handle:
         case = json.load(handle)
+    correctable = []
     try:
-        stim, expected = generate(case)
+        stim, expected = generate(case, correctable=correctable)
     except (CaseError, AssertionError, ValueError, ZeroDivisionError) as error:
         print(f"gen: {args.case}: {error}", file=sys.stderr)
         return 1
@@ -237,6 +244,8 @@ def main(argv=None):
         handle.write("\n".join(stim) + "\n")
     with open(args.out + ".exp", "w") as handle:
         handle.write("\n".join(expected) + "\n")
+    with open(args.out + ".cor", "w") as handle:
+        handle.write("".join(line + "\n" for line in correctable))
     return 0
 
 

@@ -142,6 +142,54 @@ module rbl_scoreboard
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Words with a test vector within t
+  // ---------------------------------------------------------------------------
+  int correctable_errors[int];
+  int correction_seed  = 0;
+  int correction_hits  = 0;
+  int correction_total = 0;
+
+  function automatic bit load_correctable(string path, int seed);
+    int    file;
+    int    index;
+    int    best;
+    string line;
+
+    correction_seed = seed;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      tb_error($sformatf("cannot open correction file %s", path));
+      return 1'b0;
+    end
+    forever begin
+      if ($fgets(line, file) == 0) break;
+      if (line.len() == 0 || line.getc(0) == "#" || line.getc(0) == "\n") continue;
+      if ($sscanf(line, "%d %d", index, best) != 2 || index < 0 || index >= word_count
+          || correctable_errors.exists(index)) begin
+        tb_error($sformatf("malformed line in correction file: %s", line));
+        $fclose(file);
+        return 1'b0;
+      end
+      correctable_errors[index] = best;
+    end
+    $fclose(file);
+    return 1'b1;
+  endfunction
+
+  function automatic void check_correction(int word, status_beat_t status);
+    int index;
+    index = exp_index[word];
+    if (!correctable_errors.exists(index)) return;
+    correction_total++;
+    if (status.success) begin
+      correction_hits++;
+      return;
+    end
+    $display("MISS seed %0d word %0d: best vector has %0d errors, status selected %0d vector %0d",
+             correction_seed, index, correctable_errors[index], status.selected, status.vec_index);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Input side, filled by the stimulus player
   // ---------------------------------------------------------------------------
   logic [TAG_W-1:0] input_tag[$];
@@ -383,6 +431,8 @@ module rbl_scoreboard
           tb_error($sformatf("%s latency %0d cycles, bound %0d", name, wait_cycles, latency_limit));
       end
     end
+
+    check_correction(word, status);
 
     // status against the W line
     if (status.success != exp_success[word][0] || status.selected != exp_selected[word][0]

@@ -21,6 +21,8 @@ module rbl_tb_top
   localparam real CLOCK_HALF_NS = 6.25;
   localparam int LAG_MARGIN = 16;
 
+  localparam int CORRECTION_PERCENT = 99;
+
   // ---------------------------------------------------------------------------
   // Clock, cycle count and reset
   // ---------------------------------------------------------------------------
@@ -171,6 +173,7 @@ module rbl_tb_top
   // ---------------------------------------------------------------------------
   string stim_path;
   string exp_path;
+  string cor_path       = "";
   string src_mode       = "always";
   int    seed           = 1;
   int    sink_pct       = 100;
@@ -204,6 +207,7 @@ module rbl_tb_top
     int flag;
     if (!$value$plusargs("stim=%s", stim_path)) tb_error("no +stim= given");
     if (!$value$plusargs("exp=%s", exp_path)) tb_error("no +exp= given");
+    void'($value$plusargs("cor=%s", cor_path));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("src_mode=%s", src_mode));
     void'($value$plusargs("src_gap_pct=%d", src_gap_pct));
@@ -1235,6 +1239,19 @@ module rbl_tb_top
         tb_error($sformatf("interpolation took %0d cycles, budget %0d", worst_all, INTERP_MAX));
     end
 
+    // correction of words with a vector within t
+    if (cor_path != "") begin
+      tb_info($sformatf(
+              "correction %0d/%0d", u_scoreboard.correction_hits, u_scoreboard.correction_total));
+      if (u_scoreboard.correction_hits * 100 < u_scoreboard.correction_total * CORRECTION_PERCENT)
+        tb_error($sformatf(
+                 "%0d of %0d words with a vector within t corrected, below %0d%%",
+                 u_scoreboard.correction_hits,
+                 u_scoreboard.correction_total,
+                 CORRECTION_PERCENT
+                 ));
+    end
+
     // recovery after a sink stall
     if (sink_stall > 0) begin
       if (stall_word < 0) tb_error("sink stall requested but never reached");
@@ -1312,6 +1329,7 @@ module rbl_tb_top
     read_knobs();
     void'($urandom(seed));
     if (!load_stim(stim_path) || !u_scoreboard.load(exp_path)) finish_test();
+    if (cor_path != "" && !u_scoreboard.load_correctable(cor_path, seed)) finish_test();
     if (u_scoreboard.word_count == 0) begin
       tb_error("expected file holds no words");
       finish_test();

@@ -31,7 +31,10 @@ check_255_239 check_255_223: check_%:
 	@mkdir -p $(BUILD_DIR)/$*
 	$(PYTHON) gen_interp_vectors.py --build $* --seed $(SEED) --words $(WORDS) \
 	  --out $(BUILD_DIR)/$*/vectors.txt
+	$(PYTHON) interp_steps.py --build $* --seed $(SEED) --words $(WORDS) \
+	  --vectors $(BUILD_DIR)/$*/vectors.txt --out $(BUILD_DIR)/$*/steps.txt
 	$(VERILATOR) -GNSYM=$(NSYM_$*) -GETA_MAX=$(ETA_MAX_$*) -Mdir $(BUILD_DIR)/$*/obj \
 	  $(SOURCES) > $(BUILD_DIR)/$*/verilate.log
 	$(BUILD_DIR)/$*/obj/Vrbl_interp_tb +vectors=$(BUILD_DIR)/$*/vectors.txt \
+	  +steps=$(BUILD_DIR)/$*/steps.txt \
 	  +verilator+rand+reset+2 +verilator+seed+$(SEED)

@@ -93,6 +93,19 @@ module rbl_interp_tb
   int  error_free_last;
   int  longest_word;
 
+  // step weights and timing
+  int  steps_fd;
+  int  forward_top     [   NSYM];
+  int  ties_forward;
+  int  ties_unified;
+  int  ties_backward;
+  int  gray_steps      [ FLIP_N];
+  int  offer_previous;
+  bit  taken_previous;
+  int  timed_forward;
+  int  timed_exact;
+  int  timed_stalled;
+
   function automatic int read_hex();
     int value;
     if ($fscanf(fd, "%h", value) != 1) begin
@@ -119,6 +132,21 @@ module rbl_interp_tb
       weight1 = read_hex() - 1;
       expect_top[v] = (weight0 > weight1) ? weight0 : weight1;
     end
+  endtask
+
+  function automatic int read_step_value();
+    int value;
+    if ($fscanf(steps_fd, "%d", value) != 1) begin
+      $fatal(1, "step file ended early");
+    end
+    return value;
+  endfunction
+
+  task automatic read_steps();
+    foreach (forward_top[s]) forward_top[s] = read_step_value();
+    ties_forward  += read_step_value();
+    ties_unified  += read_step_value();
+    ties_backward += read_step_value();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -190,6 +218,61 @@ module rbl_interp_tb
     return cycles;
   endfunction
 
+  function automatic int iteration_cycles(input int top);
+    return (top + 3) / 2 + P;
+  endfunction
+
+  function automatic int forward_cycles();
+    int cycles;
+    cycles = 1;
+    foreach (forward_top[s]) cycles += iteration_cycles(forward_top[s]);
+    return cycles;
+  endfunction
+
+  function automatic int trailing_zeros(input int value);
+    int count;
+    count = 0;
+    while (count < 31 && !value[count]) count++;
+    return count;
+  endfunction
+
+  // An iteration runs free when the vector before it was taken in the cycle
+  // it was offered, so only those intervals must equal the formula exactly.
+  // After a held hand-over the interval can only be longer.
+  task automatic check_offer(input int word, input int v, input int cycle);
+    int expected;
+
+    if (v == 0) begin
+      expected = forward_cycles();
+      timed_forward++;
+      if (cycle != expected) begin
+        $display("ERROR: word %0d: vector 0 offered after %0d cycles, forward steps take %0d",
+                 word, cycle, expected);
+        errors++;
+      end
+    end else begin
+      expected = iteration_cycles(expect_top[v-1]);
+      if (word_eta == ETA_MAX) gray_steps[trailing_zeros(v)]++;
+      if (taken_previous) begin
+        timed_exact++;
+        if (cycle - offer_previous != expected) begin
+          $display("ERROR: word %0d vector %0d: offered %0d cycles after vector %0d, expected %0d",
+                   word, v, cycle - offer_previous, v - 1, expected);
+          errors++;
+        end
+      end else begin
+        timed_stalled++;
+        if (cycle - offer_previous < expected) begin
+          $display("ERROR: word %0d vector %0d: offered %0d cycles after vector %0d, at least %0d",
+                   word, v, cycle - offer_previous, v - 1, expected);
+          errors++;
+        end
+      end
+    end
+    offer_previous = cycle;
+    taken_previous = vec_ready;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sink ready
   // ---------------------------------------------------------------------------
@@ -205,6 +288,7 @@ module rbl_interp_tb
   task automatic run_word(input int word, output logic aborted);
     int cycle;
     int v;
+    bit offered;
 
     aborted = 1'b0;
     ready_always = (word_timed != 0);
@@ -226,6 +310,7 @@ module rbl_interp_tb
     start = 1'b0;
     cycle = 0;
     v = 0;
+    offered = 1'b0;
 
     // Signals are sampled 1 ns after the edge, so a handshake seen here
     // completes at the next edge.
@@ -262,9 +347,14 @@ module rbl_interp_tb
         end
       end
       if (int'(u_dut.state_r) == HOLD_STATE) hold_cycles++;
+      if (vec_valid && !offered) begin
+        check_offer(word, v, cycle);
+        offered = 1'b1;
+      end
       if (vec_valid && vec_ready) begin
         check_vector(v);
         v++;
+        offered = 1'b0;
       end
       if (done) begin
         $display("ERROR: word %0d: done before the last vector", word);
@@ -300,6 +390,16 @@ module rbl_interp_tb
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     words = read_hex();
+    if (!$value$plusargs("steps=%s", path)) $fatal(1, "+steps=<file> missing");
+    steps_fd = $fopen(path, "r");
+    if (steps_fd == 0) $fatal(1, "cannot open %s", path);
+    ties_forward  = 0;
+    ties_unified  = 0;
+    ties_backward = 0;
+    timed_forward = 0;
+    timed_exact   = 0;
+    timed_stalled = 0;
+    foreach (gray_steps[b]) gray_steps[b] = 0;
 
     errors = 0;
     resets = 0;
@@ -317,6 +417,7 @@ module rbl_interp_tb
 
     for (int word = 0; word < words; word++) begin
       read_word();
+      read_steps();
       run_word(word, aborted);
       if (aborted) begin
         run_word(word, aborted);
@@ -344,6 +445,28 @@ module rbl_interp_tb
       $display("ERROR: hand-over stall or error-free word not exercised");
       errors++;
     end
+
+    // step timing, Gray steps and weight ties
+    $display("hand-over timing: vector 0 of %0d words, %0d iterations exact, %0d after a hold",
+             timed_forward, timed_exact, timed_stalled);
+    if (timed_forward == 0 || timed_exact == 0) begin
+      $display("ERROR: hand-over timing not measured");
+      errors++;
+    end
+    for (int b = 0; b < ETA_MAX; b++) begin
+      $display("Gray step on rank %0d at ETA %0d: %0d iterations", b, ETA_MAX, gray_steps[b]);
+      if (gray_steps[b] == 0) begin
+        $display("ERROR: no iteration toggled rank %0d at ETA_MAX", b);
+        errors++;
+      end
+    end
+    $display("weight ties: %0d forward steps, %0d forward halves of iterations, %0d backward steps",
+             ties_forward, ties_unified, ties_backward);
+    if (ties_forward == 0 || (ETA_MAX > 0 && ties_unified == 0)) begin
+      $display("ERROR: a forward-step weight tie never occurs");
+      errors++;
+    end
+
     if (errors != 0 || vectors_checked == 0) begin
       $fatal(1, "FAIL");
     end
