@@ -56,8 +56,9 @@ flipped positions and the shortened length and hold the counters.
   `rbl_ram_sp`.
 
 The specification is in `doc/specification.rst`, the ports, beats and
-registers in `doc/interface.rst`, and the design review in
-`doc/design_review.rst`. Software sees the block through
+registers in `doc/interface.rst`, the design review in
+`doc/design_review.rst` and the verification plan in
+`doc/verification.rst`. Software sees the block through
 `sw/rbl_lcc_regs.h`.
 
 ## Use
