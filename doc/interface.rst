@@ -95,7 +95,10 @@ cycle, and o_prdata and o_pslverr are valid in the access phase. A write
 updates only the bytes whose strobe is set, and the range checks below apply
 to the whole 32-bit value after the strobes are merged, so a write of 0x13 to
 ETA is refused. Offsets are decoded in full, so an offset that is not one of
-the table below (0x001, for example) is unmapped. i_pprot is ignored. The register map is given below.
+the table below (0x001, for example) is unmapped. i_pprot is ignored. Every
+access phase must follow a setup phase sampled with i_rst_n high. An access
+phase without one changes nothing, reads zero and completes with o_pslverr
+high. The register map is given below.
 
 =======  ==============  ====  ==============  ================================================
 Offset   Name            Type  Reset           Fields

@@ -19,8 +19,8 @@ module rbl_apb_regs
   input  logic                  i_pwrite,
   input  logic [APB_ADDR_W-1:0] i_paddr,
   input  logic [APB_DATA_W-1:0] i_pwdata,
-  input  logic [           3:0] i_pstrb,
-  input  logic [           2:0] i_pprot,
+  input  logic [APB_STRB_W-1:0] i_pstrb,
+  input  logic [APB_PROT_W-1:0] i_pprot,
   output logic [APB_DATA_W-1:0] o_prdata,
   output logic                  o_pready,
   output logic                  o_pslverr,
@@ -41,6 +41,7 @@ module rbl_apb_regs
   // Register layout
   // ---------------------------------------------------------------------------
   localparam int BYTE_LANES = APB_DATA_W / 8;
+  localparam int FIELD_W = NS_W > ETA_W ? NS_W : ETA_W;
   localparam int IN_FLIGHT_W = 4;
   localparam int IN_FLIGHT_MAX = SLOT_COUNT + OUT_SLOT_COUNT;
   localparam int NS_MIN = NSYM + 1;
@@ -86,21 +87,29 @@ module rbl_apb_regs
   logic [ APB_DATA_W-1:0] increment     [COUNTER_COUNT];
 
   // ---------------------------------------------------------------------------
-  // Address decode
+  // Setup-phase decode
   // ---------------------------------------------------------------------------
-  logic                   access;
-  logic                   write_access;
-  logic                   read_access;
-  logic                   hit_eta;
-  logic                   hit_n_s;
-  logic                   hit_snapshot;
-  logic                   mapped;
-  logic                   writable;
-  logic [ APB_DATA_W-1:0] read_data;
+  // Address, direction, data and strobes are stable from the setup phase on,
+  // so the decode and range checks are registered there. The access phase
+  // then sees only flops and the live register values.
+  localparam int READ_ETA         = 0;
+  localparam int READ_NS          = 1;
+  localparam int READ_STATUS      = 2;
+  localparam int READ_BUILD_CODE  = 3;
+  localparam int READ_BUILD_FIELD = 4;
+  localparam int READ_COUNTER     = 5;
+  localparam int READ_SHADOW      = READ_COUNTER + COUNTER_COUNT;
+  localparam int READ_SOURCES     = READ_SHADOW + COUNTER_COUNT;
 
-  assign access       = i_rst_n && i_psel && i_penable;
-  assign write_access = access && i_pwrite;
-  assign read_access  = access && !i_pwrite;
+  logic                    setup;
+  logic                    hit_eta;
+  logic                    hit_n_s;
+  logic                    hit_snapshot;
+  logic                    writable;
+  logic                    mapped;
+  logic [READ_SOURCES-1:0] read_select;
+
+  assign setup        = i_psel && !i_penable;
 
   assign hit_eta      = i_paddr == REG_ETA;
   assign hit_n_s      = i_paddr == REG_NS;
@@ -108,45 +117,25 @@ module rbl_apb_regs
   assign writable     = hit_eta || hit_n_s || hit_snapshot;
 
   always_comb begin
-    mapped    = 1'b1;
-    read_data = '0;
-    case (i_paddr)
-      REG_ETA:         read_data = APB_DATA_W'(eta_r);
-      REG_NS:          read_data = APB_DATA_W'(n_s_r);
-      REG_SNAPSHOT:    read_data = '0;
-      REG_STATUS: begin
-        read_data[STATUS_IDLE_BIT]                   = in_flight_r == '0;
-        read_data[STATUS_IN_FLIGHT_LSB+:IN_FLIGHT_W] = in_flight_r;
-      end
-      REG_BUILD_CODE:  read_data = BUILD_CODE_VALUE;
-      REG_BUILD_FIELD: read_data = BUILD_FIELD_VALUE;
-      default: begin
-        mapped = 1'b0;
-        for (int index = 0; index < COUNTER_COUNT; index++) begin
-          if (i_paddr == counter_address(REG_COUNT_BASE, index)) begin
-            mapped    = 1'b1;
-            read_data = counter_r[index];
-          end
-          if (i_paddr == counter_address(REG_SHADOW_BASE, index)) begin
-            mapped    = 1'b1;
-            read_data = shadow_r[index];
-          end
-        end
-      end
-    endcase
+    read_select                   = '0;
+    read_select[READ_ETA]         = hit_eta;
+    read_select[READ_NS]          = hit_n_s;
+    read_select[READ_STATUS]      = i_paddr == REG_STATUS;
+    read_select[READ_BUILD_CODE]  = i_paddr == REG_BUILD_CODE;
+    read_select[READ_BUILD_FIELD] = i_paddr == REG_BUILD_FIELD;
+    for (int index = 0; index < COUNTER_COUNT; index++) begin
+      read_select[READ_COUNTER+index] = i_paddr == counter_address(REG_COUNT_BASE, index);
+      read_select[READ_SHADOW+index]  = i_paddr == counter_address(REG_SHADOW_BASE, index);
+    end
+    mapped = hit_snapshot || (read_select != '0);
   end
 
-  // ---------------------------------------------------------------------------
-  // Writes and range checks
-  // ---------------------------------------------------------------------------
   // The range checks look at the whole merged word, so a set bit above the
   // field is refused like any other value out of range.
   logic [APB_DATA_W-1:0] merge_base;
   logic [APB_DATA_W-1:0] merged;
   logic                  range_error;
   logic                  write_error;
-  logic                  write_ok;
-  logic                  snapshot;
 
   always_comb begin
     merge_base = '0;
@@ -161,14 +150,72 @@ module rbl_apb_regs
   assign range_error = (hit_eta && merged > APB_DATA_W'(ETA_MAX))
                     || (hit_n_s && (merged < APB_DATA_W'(NS_MIN) || merged > APB_DATA_W'(NS_MAX)));
   assign write_error = !writable || range_error;
-  assign write_ok = write_access && !write_error;
-  assign snapshot = write_ok && hit_snapshot && merged[SNAPSHOT_BIT];
+
+  // ---------------------------------------------------------------------------
+  // Setup-phase registers
+  // ---------------------------------------------------------------------------
+  logic                    setup_r;
+  logic [READ_SOURCES-1:0] read_select_r;
+  logic                    error_r;
+  logic                    write_eta_r;
+  logic                    write_n_s_r;
+  logic                    snapshot_r;
+  logic [     FIELD_W-1:0] merged_r;
+
+  logic                    setup_error;
+  logic                    setup_write_ok;
+
+  assign setup_error    = i_pwrite ? write_error : !mapped;
+  assign setup_write_ok = i_pwrite && !write_error;
+
+  // datapath, loaded in every setup phase before the access uses it
+  always_ff @(posedge i_clk) begin
+    if (setup) merged_r <= FIELD_W'(merged);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Access phase
+  // ---------------------------------------------------------------------------
+  // An access phase without a setup phase in the cycle before is a master
+  // error. It changes nothing, reads zero and completes with an error.
+  logic                  access;
+  logic                  snapshot;
+  logic [APB_DATA_W-1:0] status_value;
+  logic [APB_DATA_W-1:0] read_source [READ_SOURCES];
+  logic [APB_DATA_W-1:0] read_data;
+
+  assign access   = i_rst_n && i_psel && i_penable && setup_r;
+  assign snapshot = access && snapshot_r;
+
+  always_comb begin
+    status_value                                    = '0;
+    status_value[STATUS_IDLE_BIT]                   = in_flight_r == '0;
+    status_value[STATUS_IN_FLIGHT_LSB+:IN_FLIGHT_W] = in_flight_r;
+  end
+
+  // Unselected sources are masked to zero, so the read mux is a flat AND-OR.
+  always_comb begin
+    read_source[READ_ETA]         = APB_DATA_W'(eta_r);
+    read_source[READ_NS]          = APB_DATA_W'(n_s_r);
+    read_source[READ_STATUS]      = status_value;
+    read_source[READ_BUILD_CODE]  = BUILD_CODE_VALUE;
+    read_source[READ_BUILD_FIELD] = BUILD_FIELD_VALUE;
+    for (int index = 0; index < COUNTER_COUNT; index++) begin
+      read_source[READ_COUNTER+index] = counter_r[index];
+      read_source[READ_SHADOW+index]  = shadow_r[index];
+    end
+
+    read_data = '0;
+    for (int source = 0; source < READ_SOURCES; source++) begin
+      read_data = read_data | (read_source[source] & {APB_DATA_W{read_select_r[source]}});
+    end
+  end
 
   always_comb begin
     eta_nxt = eta_r;
     n_s_nxt = n_s_r;
-    if (write_ok && hit_eta) eta_nxt = eta_t'(merged);
-    if (write_ok && hit_n_s) n_s_nxt = ns_t'(merged);
+    if (access && write_eta_r) eta_nxt = eta_t'(merged_r);
+    if (access && write_n_s_r) n_s_nxt = ns_t'(merged_r);
   end
 
   // ---------------------------------------------------------------------------
@@ -203,19 +250,33 @@ module rbl_apb_regs
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      eta_r       <= eta_t'(ETA_MAX);
-      n_s_r       <= ns_t'(NS_MAX);
-      in_flight_r <= '0;
+      eta_r         <= eta_t'(ETA_MAX);
+      n_s_r         <= ns_t'(NS_MAX);
+      in_flight_r   <= '0;
       for (int index = 0; index < COUNTER_COUNT; index++) begin
         counter_r[index] <= '0;
         shadow_r[index]  <= '0;
       end
+      setup_r       <= 1'b0;
+      read_select_r <= '0;
+      error_r       <= 1'b0;
+      write_eta_r   <= 1'b0;
+      write_n_s_r   <= 1'b0;
+      snapshot_r    <= 1'b0;
     end else begin
-      eta_r       <= eta_nxt;
-      n_s_r       <= n_s_nxt;
-      in_flight_r <= in_flight_nxt;
-      counter_r   <= counter_nxt;
-      shadow_r    <= shadow_nxt;
+      eta_r         <= eta_nxt;
+      n_s_r         <= n_s_nxt;
+      in_flight_r   <= in_flight_nxt;
+      counter_r     <= counter_nxt;
+      shadow_r      <= shadow_nxt;
+      setup_r       <= setup;
+      if (setup) begin
+        read_select_r <= i_pwrite ? '0 : read_select;
+        error_r       <= setup_error;
+        write_eta_r   <= setup_write_ok && hit_eta;
+        write_n_s_r   <= setup_write_ok && hit_n_s;
+        snapshot_r    <= setup_write_ok && hit_snapshot && merged[SNAPSHOT_BIT];
+      end
     end
   end
 
@@ -223,8 +284,8 @@ module rbl_apb_regs
   // Outputs
   // ---------------------------------------------------------------------------
   assign o_pready  = i_rst_n;
-  assign o_prdata  = read_access ? read_data : '0;
-  assign o_pslverr = access && (i_pwrite ? write_error : !mapped);
+  assign o_prdata  = access ? read_data : '0;
+  assign o_pslverr = (access && error_r) || (i_rst_n && i_psel && i_penable && !setup_r);
   assign o_cfg_eta = eta_r;
   assign o_cfg_n_s = n_s_r;
 
@@ -268,6 +329,12 @@ module rbl_apb_regs
 
   a_access_stable :
   assert property (i_psel && !i_penable |=> $stable(request) && $stable(request_data));
+
+  a_access_after_setup :
+  assert property (i_psel && i_penable |-> setup_r);
+
+  a_read_select_onehot :
+  assert property ($onehot0(read_select_r));
 
   // registers and words in flight
   a_eta_range :

@@ -20,8 +20,8 @@ module rbl_ctrl
   input  logic                  i_pwrite,
   input  logic [APB_ADDR_W-1:0] i_paddr,
   input  logic [APB_DATA_W-1:0] i_pwdata,
-  input  logic [           3:0] i_pstrb,
-  input  logic [           2:0] i_pprot,
+  input  logic [APB_STRB_W-1:0] i_pstrb,
+  input  logic [APB_PROT_W-1:0] i_pprot,
   output logic [APB_DATA_W-1:0] o_prdata,
   output logic                  o_pready,
   output logic                  o_pslverr,
@@ -146,12 +146,20 @@ module rbl_ctrl
     if (i_ingest_done) context_len_err_nxt[o_ingest_slot] = i_ingest_len_err;
   end
 
-  // datapath registers, written at ingest before any later stage reads them
   always_ff @(posedge i_clk) begin
-    context_tag_r     <= context_tag_nxt;
-    context_eta_r     <= context_eta_nxt;
-    context_n_s_r     <= context_n_s_nxt;
-    context_len_err_r <= context_len_err_nxt;
+    if (!i_rst_n) begin
+      for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+        context_tag_r[slot]     <= '0;
+        context_eta_r[slot]     <= '0;
+        context_n_s_r[slot]     <= '0;
+        context_len_err_r[slot] <= 1'b0;
+      end
+    end else begin
+      context_tag_r     <= context_tag_nxt;
+      context_eta_r     <= context_eta_nxt;
+      context_n_s_r     <= context_n_s_nxt;
+      context_len_err_r <= context_len_err_nxt;
+    end
   end
 
   assign o_interp_eta      = context_eta_r[interp_slot];

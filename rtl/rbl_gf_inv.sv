@@ -15,11 +15,15 @@ module rbl_gf_inv
   // ---------------------------------------------------------------------------
   // Elaboration constants
   // ---------------------------------------------------------------------------
-  typedef logic [15:0][GF16_W-1:0] gf16_table_t;
+  localparam int GF16_SIZE = 1 << GF16_W;
+
+  typedef logic [GF16_SIZE-1:0][GF16_W-1:0] gf16_table_t;
 
   function automatic gf16_table_t gf16_inv_table();
     gf16_table_t table_value;
-    for (int index = 0; index < 16; index++) table_value[index] = gf16_inv_const(gf16_t'(index));
+    for (int index = 0; index < GF16_SIZE; index++) begin
+      table_value[index] = gf16_inv_const(gf16_t'(index));
+    end
     return table_value;
   endfunction
 
@@ -36,6 +40,8 @@ module rbl_gf_inv
   // Stage 1: basis change and norm
   // ---------------------------------------------------------------------------
   gf_t   comp_in;
+  gf16_t comp_high;
+  gf16_t comp_low;
   gf16_t norm;
 
   gf16_t norm_r;
@@ -43,15 +49,17 @@ module rbl_gf_inv
   gf16_t low_sum_r;
 
   always_comb begin
-    comp_in = gf_matrix_apply(TO_COMP, i_a);
-    norm    = gf16_mul(comp_in[7:4], comp_in[7:4]);
-    norm    = gf16_mul(norm, LAMBDA) ^ gf16_mul(comp_in[3:0], comp_in[3:0] ^ comp_in[7:4]);
+    comp_in   = gf_matrix_apply(TO_COMP, i_a);
+    comp_high = comp_in[GF16_W+:GF16_W];
+    comp_low  = comp_in[0+:GF16_W];
+    norm      = gf16_mul(comp_high, comp_high);
+    norm      = gf16_mul(norm, LAMBDA) ^ gf16_mul(comp_low, comp_low ^ comp_high);
   end
 
   always_ff @(posedge i_clk) begin
     norm_r    <= norm;
-    high_r    <= comp_in[7:4];
-    low_sum_r <= comp_in[7:4] ^ comp_in[3:0];
+    high_r    <= comp_high;
+    low_sum_r <= comp_high ^ comp_low;
   end
 
   // ---------------------------------------------------------------------------

@@ -258,12 +258,19 @@ module rbl_interp
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      divide_r <= 1'b0;
+    end else if (launch) begin
+      divide_r <= (iter_r >= iter_t'(NSYM));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (launch) begin
       iter_x_r    <= launch_x;
       iter_x_sq_r <= gf_mul(launch_x, launch_x, FIELD_POLY);
       eval_x_r    <= next_x;
       eval_x_sq_r <= gf_mul(next_x, next_x, FIELD_POLY);
-      divide_r    <= (iter_r >= iter_t'(NSYM));
     end
   end
 
@@ -285,13 +292,19 @@ module rbl_interp
   assign back_keep = pick_lower(val_q1[0] != 8'h00, val_q1[1] != 8'h00, weight_r[0], weight_r[1]);
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      back_keep_r <= 1'b0;
+    end else if (decide_r) begin
+      back_keep_r <= it_unified_r ? back_keep : 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (decide_r) begin
       if (it_unified_r) begin
-        back_keep_r       <= back_keep;
         back_keep_eval_r  <= val_q1[back_keep];
         back_other_eval_r <= val_q1[!back_keep];
       end else begin
-        back_keep_r       <= 1'b1;
         back_keep_eval_r  <= 8'h01;
         back_other_eval_r <= 8'h00;
       end
@@ -333,11 +346,19 @@ module rbl_interp
   end
 
   always_ff @(posedge i_clk) begin
-    if (choose_r) begin
+    if (!i_rst_n) begin
+      fwd_grow_r         <= 1'b0;
+      fwd_grow_divided_r <= 1'b0;
+    end else if (choose_r) begin
       fwd_grow_r         <= fwd_grow;
       fwd_grow_divided_r <= (fwd_grow != back_keep_r);
-      fwd_grow_eval_r    <= fwd_eval[fwd_grow];
-      fwd_other_eval_r   <= fwd_eval[!fwd_grow];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (choose_r) begin
+      fwd_grow_eval_r  <= fwd_eval[fwd_grow];
+      fwd_other_eval_r <= fwd_eval[!fwd_grow];
     end
   end
 
@@ -407,8 +428,10 @@ module rbl_interp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       vec_valid_r <= 1'b0;
+      vec_last_r  <= 1'b0;
     end else if (capture) begin
       vec_valid_r <= 1'b1;
+      vec_last_r  <= it_last_r;
     end else if (i_vec_ready) begin
       vec_valid_r <= 1'b0;
     end
@@ -417,7 +440,6 @@ module rbl_interp
   always_ff @(posedge i_clk) begin
     if (capture) begin
       vec_index_r <= it_vec_index_r;
-      vec_last_r  <= it_last_r;
       for (int j = 0; j <= T; j++) begin
         vec_q0_r[j] <= cap_q0[j];
         vec_q1_r[j] <= cap_q1[j];

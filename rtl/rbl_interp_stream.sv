@@ -129,16 +129,19 @@ module rbl_interp_stream
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
+      s1_valid_r    <= 1'b0;
+      s1_first_r    <= 1'b0;
+      s1_last_r     <= 1'b0;
+      s1_out_pair_r <= '0;
     end else begin
-      s1_valid_r <= read_active_r;
+      s1_valid_r    <= read_active_r;
+      s1_first_r    <= read_first_r;
+      s1_last_r     <= read_flush_r;
+      s1_out_pair_r <= read_flush_r ? pair_t'(0) : read_pair_r + pair_t'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_first_r    <= read_first_r;
-    s1_last_r     <= read_flush_r;
-    s1_out_pair_r <= read_flush_r ? pair_t'(0) : read_pair_r + pair_t'(1);
     for (int l = 0; l < 2; l++) begin
       for (int p = 0; p < 2; p++) begin
         for (int e = 0; e < 2; e++) begin
@@ -162,9 +165,15 @@ module rbl_interp_stream
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
+      s2_valid_r    <= 1'b0;
+      s2_first_r    <= 1'b0;
+      s2_last_r     <= 1'b0;
+      s2_out_pair_r <= '0;
     end else begin
-      s2_valid_r <= s1_valid_r;
+      s2_valid_r    <= s1_valid_r;
+      s2_first_r    <= s1_first_r;
+      s2_last_r     <= s1_last_r;
+      s2_out_pair_r <= s1_out_pair_r;
     end
   end
 
@@ -184,11 +193,8 @@ module rbl_interp_stream
   end
 
   always_ff @(posedge i_clk) begin
-    s2_first_r    <= s1_first_r;
-    s2_last_r     <= s1_last_r;
-    s2_out_pair_r <= s1_out_pair_r;
-    s2_comb_r     <= comb;
-    s2_keep_r     <= comb_keep;
+    s2_comb_r <= comb;
+    s2_keep_r <= comb_keep;
   end
 
   // ---------------------------------------------------------------------------
@@ -223,16 +229,19 @@ module rbl_interp_stream
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
+      s3_valid_r    <= 1'b0;
+      s3_first_r    <= 1'b0;
+      s3_last_r     <= 1'b0;
+      s3_out_pair_r <= '0;
     end else begin
-      s3_valid_r <= s2_valid_r;
+      s3_valid_r    <= s2_valid_r;
+      s3_first_r    <= s2_first_r;
+      s3_last_r     <= s2_last_r;
+      s3_out_pair_r <= s2_out_pair_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s3_first_r    <= s2_first_r;
-    s3_last_r     <= s2_last_r;
-    s3_out_pair_r <= s2_out_pair_r;
     for (int p = 0; p < 2; p++) begin
       prev_comb_r[p] <= s2_comb_r[p][EVEN];
       prev_quot_r[p] <= quot[p][EVEN];
@@ -303,14 +312,16 @@ module rbl_interp_stream
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s4_valid_r <= 1'b0;
+      s4_first_r <= 1'b0;
+      s4_last_r  <= 1'b0;
     end else begin
       s4_valid_r <= s3_valid_r;
+      s4_first_r <= s3_first_r;
+      s4_last_r  <= s3_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s4_first_r  <= s3_first_r;
-    s4_last_r   <= s3_last_r;
     s4_coef_r   <= write_coef;
     hold_div_r  <= s3_div_r;
     hold_keep_r <= s3_keep_r;

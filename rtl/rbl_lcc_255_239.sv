@@ -30,8 +30,8 @@ module rbl_lcc_255_239
   input  logic                  i_pwrite,
   input  logic [APB_ADDR_W-1:0] i_paddr,
   input  logic [APB_DATA_W-1:0] i_pwdata,
-  input  logic [3:0]            i_pstrb,
-  input  logic [2:0]            i_pprot,
+  input  logic [APB_STRB_W-1:0] i_pstrb,
+  input  logic [APB_PROT_W-1:0] i_pprot,
   output logic [APB_DATA_W-1:0] o_prdata,
   output logic                  o_pready,
   output logic                  o_pslverr

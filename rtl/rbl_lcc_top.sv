@@ -34,8 +34,8 @@ module rbl_lcc_top
   input  logic                  i_pwrite,
   input  logic [APB_ADDR_W-1:0] i_paddr,
   input  logic [APB_DATA_W-1:0] i_pwdata,
-  input  logic [3:0]            i_pstrb,
-  input  logic [2:0]            i_pprot,
+  input  logic [APB_STRB_W-1:0] i_pstrb,
+  input  logic [APB_PROT_W-1:0] i_pprot,
   output logic [APB_DATA_W-1:0] o_prdata,
   output logic                  o_pready,
   output logic                  o_pslverr
@@ -51,6 +51,13 @@ module rbl_lcc_top
   end
   if (NSYM % 2 != 0 || NSYM < 2 || NSYM > 64) begin : g_bad_nsym
     $error("NSYM must be even and in 2 .. 64");
+  end
+  // The re-encoder cycle budget is sized for the two shipped builds only.
+  if (NSYM > 32) begin : g_bad_nsym_budget
+    $error("NSYM above 32 exceeds the re-encoder budget");
+  end
+  if (FCR < 0 || FCR > GF_ORDER - 1) begin : g_bad_fcr
+    $error("FCR must lie in 0 .. 254");
   end
   if (ETA_MAX < 0 || ETA_MAX > 4 || ETA_MAX > NSYM) begin : g_bad_eta_max
     $error("ETA_MAX must lie in 0 .. 4");
@@ -192,12 +199,12 @@ module rbl_lcc_top
   // ---------------------------------------------------------------------------
   // Word buffers
   // ---------------------------------------------------------------------------
-  logic        reenc_ram_we;
-  e_t          reenc_ram_addr;
-  gf_t         reenc_ram_wdata;
-  logic        recover_ram_re;
-  e_t          recover_ram_addr;
-  logic [15:0] recover_ram_rdata;
+  logic                  reenc_ram_we;
+  e_t                    reenc_ram_addr;
+  gf_t                   reenc_ram_wdata;
+  logic                  recover_ram_re;
+  e_t                    recover_ram_addr;
+  logic [RAM_DATA_W-1:0] recover_ram_rdata;
 
   rbl_word_buf u_word_buf (
     .i_clk           (i_clk),

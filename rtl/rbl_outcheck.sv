@@ -117,9 +117,9 @@ module rbl_outcheck
   // ---------------------------------------------------------------------------
   // Word context
   // ---------------------------------------------------------------------------
-  e_t                       ctx_last_e      [OUT_SLOT_COUNT];
-  logic         [TAG_W-1:0] ctx_tag         [OUT_SLOT_COUNT];
-  status_beat_t             ctx_status      [OUT_SLOT_COUNT];
+  e_t                       context_last_e  [OUT_SLOT_COUNT];
+  logic         [TAG_W-1:0] context_tag     [OUT_SLOT_COUNT];
+  status_beat_t             context_status  [OUT_SLOT_COUNT];
 
   logic                     verdict_success;
   count_t                   diff_count_r;
@@ -128,16 +128,16 @@ module rbl_outcheck
   // read only after the verdict.
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      ctx_last_e[start_slot_r]           <= e_t'(i_n_s - 1'b1);
-      ctx_tag[start_slot_r]              <= i_tag;
-      ctx_status[start_slot_r].len_err   <= i_len_err;
-      ctx_status[start_slot_r].selected  <= i_selected;
-      ctx_status[start_slot_r].vec_index <= i_selected ? i_vec_index : '0;
+      context_last_e[start_slot_r]           <= e_t'(i_n_s - 1'b1);
+      context_tag[start_slot_r]              <= i_tag;
+      context_status[start_slot_r].len_err   <= i_len_err;
+      context_status[start_slot_r].selected  <= i_selected;
+      context_status[start_slot_r].vec_index <= i_selected ? i_vec_index : '0;
     end
     if (verdict_valid_r) begin
-      ctx_status[check_slot_r].success  <= verdict_success;
-      ctx_status[check_slot_r].fallback <= !verdict_success;
-      ctx_status[check_slot_r].count    <= verdict_success ? diff_count_r : '0;
+      context_status[check_slot_r].success  <= verdict_success;
+      context_status[check_slot_r].fallback <= !verdict_success;
+      context_status[check_slot_r].count    <= verdict_success ? diff_count_r : '0;
     end
   end
 
@@ -158,20 +158,21 @@ module rbl_outcheck
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sym_valid_r     <= 1'b0;
+      sym_last_r      <= 1'b0;
       verdict_valid_r <= 1'b0;
       sym_e_r         <= '0;
     end else begin
       sym_valid_r     <= i_sym_valid;
       verdict_valid_r <= sym_valid_r && sym_last_r;
+      if (i_sym_valid) sym_last_r <= i_sym_last;
       if (sym_valid_r) sym_e_r <= sym_last_r ? '0 : sym_e_r + 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_sym_valid) begin
-      sym_c_r    <= i_sym_c;
-      sym_r_r    <= i_sym_r;
-      sym_last_r <= i_sym_last;
+      sym_c_r <= i_sym_c;
+      sym_r_r <= i_sym_r;
     end
   end
 
@@ -206,7 +207,7 @@ module rbl_outcheck
     end
   end
 
-  assign verdict_success = ctx_status[check_slot_r].selected && !(|syndrome_nonzero);
+  assign verdict_success = context_status[check_slot_r].selected && !(|syndrome_nonzero);
 
   // ===========================================================================
   // Output buffer
@@ -224,7 +225,7 @@ module rbl_outcheck
     for (int slot = 0; slot < OUT_SLOT_COUNT; slot++) begin
       if (slot_state_r[slot] == SLOT_FILL) begin
         ram_en[slot]   = sym_valid_r && check_slot_r == out_slot_t'(slot);
-        ram_we[slot]   = 1'b1;
+        ram_we[slot]   = ram_en[slot];
         ram_addr[slot] = sym_e_r;
       end else begin
         ram_en[slot]   = fetch_read && fetch_slot_r == out_slot_t'(slot);
@@ -271,7 +272,7 @@ module rbl_outcheck
 
   assign fetch_item = fetch_active_r || (slot_state_r[fetch_slot_r] == SLOT_READY);
   assign fetch_is_status = fetch_active_r && fetch_status_r;
-  assign fetch_e = fetch_active_r ? fetch_e_r : ctx_last_e[fetch_slot_r];
+  assign fetch_e = fetch_active_r ? fetch_e_r : context_last_e[fetch_slot_r];
   assign fetch_first = fetch_go && !fetch_active_r;
 
   // The RAM is read in every cycle with a symbol to fetch, whether or not the
@@ -284,13 +285,17 @@ module rbl_outcheck
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fetch_active_r <= 1'b0;
-      fetch_status_r <= 1'b0;
-      fetch_slot_r   <= '0;
-      pending_r      <= 1'b0;
+      fetch_active_r   <= 1'b0;
+      fetch_status_r   <= 1'b0;
+      fetch_slot_r     <= '0;
+      pending_r        <= 1'b0;
+      pending_status_r <= 1'b0;
+      pending_slot_r   <= '0;
     end else begin
       pending_r <= fetch_go;
       if (fetch_go) begin
+        pending_status_r <= fetch_is_status;
+        pending_slot_r   <= fetch_slot_r;
         if (fetch_is_status) begin
           fetch_active_r <= 1'b0;
           fetch_status_r <= 1'b0;
@@ -304,11 +309,7 @@ module rbl_outcheck
   end
 
   always_ff @(posedge i_clk) begin
-    if (fetch_go) begin
-      fetch_e_r        <= fetch_e - 1'b1;
-      pending_status_r <= fetch_is_status;
-      pending_slot_r   <= fetch_slot_r;
-    end
+    if (fetch_go) fetch_e_r <= fetch_e - 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -319,17 +320,16 @@ module rbl_outcheck
   logic         [WORD_W-1:0] push_word;
 
   always_comb begin
-    push_status   = ctx_status[pending_slot_r];
+    push_status   = context_status[pending_slot_r];
     push_word     = ram_rdata[pending_slot_r];
-    push_beat.tag = ctx_tag[pending_slot_r];
+    push_beat.tag = context_tag[pending_slot_r];
     if (pending_status_r) begin
       push_beat.last = 1'b1;
       push_beat.data = push_status;
     end else begin
       push_beat.last = 1'b0;
-      push_beat.data = {
-        8'h00, push_status.success ? push_word[WORD_W-1:GF_W] : push_word[GF_W-1:0]
-      };
+      push_beat.data = OUT_DATA_W'(push_status.success ? push_word[WORD_W-1:GF_W]
+                                                       : push_word[GF_W-1:0]);
     end
   end
 
@@ -422,7 +422,7 @@ module rbl_outcheck
 
   a_symbols_match_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sym_valid_r && sym_last_r |-> sym_e_r == ctx_last_e[check_slot_r]);
+    sym_valid_r && sym_last_r |-> sym_e_r == context_last_e[check_slot_r]);
 
   a_skid_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -436,11 +436,11 @@ module rbl_outcheck
   a_status_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     status_out |-> slot_state_r[drain_slot_r] == SLOT_STREAM
-      && o_m_axis_tuser == ctx_tag[drain_slot_r]);
+      && o_m_axis_tuser == context_tag[drain_slot_r]);
 
   a_one_status_per_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    skid_pop |-> o_m_axis_tlast == (symbol_beats_r == BEAT_COUNT_W'(ctx_last_e[drain_slot_r]) + 1'b1));
+    skid_pop |-> o_m_axis_tlast == (symbol_beats_r == BEAT_COUNT_W'(context_last_e[drain_slot_r]) + 1'b1));
 
   a_fetch_behind_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

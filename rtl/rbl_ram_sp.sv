@@ -73,4 +73,19 @@ module rbl_ram_sp #(
 
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Left out under Icarus, which runs the macro comparison and cannot parse
+  // concurrent assertions.
+`ifndef __ICARUS__
+  a_write_enabled :
+  assert property (@(posedge i_clk) i_we |-> i_en);
+
+  a_access_known :
+  assert property (@(posedge i_clk) i_en |-> !$isunknown(i_we) && !$isunknown(i_addr));
+`endif
+`endif
+
 endmodule

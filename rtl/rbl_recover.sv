@@ -21,9 +21,9 @@ module rbl_recover
   input gf_t i_q1[NSYM/2+1],
   input gf_t i_w [  NSYM+1],
 
-  output logic        o_ram_re,
-  output e_t          o_ram_addr,
-  input  logic [15:0] i_ram_rdata,
+  output logic                  o_ram_re,
+  output e_t                    o_ram_addr,
+  input  logic [RAM_DATA_W-1:0] i_ram_rdata,
 
   output logic o_sym_valid,
   output gf_t  o_sym_c,
@@ -32,6 +32,10 @@ module rbl_recover
 );
 
   localparam int T = NSYM / 2;
+
+  // word buffer layout
+  localparam int RAM_R_LSB    = 0;
+  localparam int RAM_EHAT_LSB = GF_W;
 
   // ---------------------------------------------------------------------------
   // Position counter
@@ -214,13 +218,13 @@ module rbl_recover
     end
   end
 
-  logic        valid_2_r;
-  logic        last_2_r;
-  logic        in_rbar_2_r;
-  gf_t         numerator_2_r;
-  gf_t         factor_a_r;
-  gf_t         factor_b_r;
-  logic [15:0] ram_data_r;
+  logic                  valid_2_r;
+  logic                  last_2_r;
+  logic                  in_rbar_2_r;
+  gf_t                   numerator_2_r;
+  gf_t                   factor_a_r;
+  gf_t                   factor_b_r;
+  logic [RAM_DATA_W-1:0] ram_data_r;
 
   always_ff @(posedge i_clk) begin
     in_rbar_2_r   <= position_case[1];
@@ -251,13 +255,13 @@ module rbl_recover
     .o_product(denominator)
   );
 
-  assign phi = ram_data_r[7:0] ^ (in_rbar_2_r ? ram_data_r[15:8] : '0);
+  assign phi = ram_data_r[RAM_R_LSB+:GF_W] ^ (in_rbar_2_r ? ram_data_r[RAM_EHAT_LSB+:GF_W] : '0);
 
   always_ff @(posedge i_clk) begin
     denominator_r <= denominator;
     numerator_3_r <= numerator_2_r;
     phi_3_r       <= phi;
-    r_3_r         <= ram_data_r[7:0];
+    r_3_r         <= ram_data_r[RAM_R_LSB+:GF_W];
   end
 
   // ---------------------------------------------------------------------------
@@ -325,6 +329,11 @@ module rbl_recover
       valid_pipe_r <= '0;
       sym_valid_r  <= 1'b0;
       done_r       <= 1'b0;
+      last_1_r     <= 1'b0;
+      last_2_r     <= 1'b0;
+      last_3_r     <= 1'b0;
+      last_pipe_r  <= '0;
+      sym_last_r   <= 1'b0;
     end else begin
       valid_1_r    <= run_r;
       valid_2_r    <= valid_1_r;
@@ -332,15 +341,12 @@ module rbl_recover
       valid_pipe_r <= {valid_pipe_r[GF_INV_STAGES-2:0], valid_3_r};
       sym_valid_r  <= valid_pipe_r[GF_INV_STAGES-1];
       done_r       <= sym_valid_r && sym_last_r;
+      last_1_r     <= run_last;
+      last_2_r     <= last_1_r;
+      last_3_r     <= last_2_r;
+      last_pipe_r  <= {last_pipe_r[GF_INV_STAGES-2:0], last_3_r};
+      sym_last_r   <= last_pipe_r[GF_INV_STAGES-1];
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    last_1_r    <= run_last;
-    last_2_r    <= last_1_r;
-    last_3_r    <= last_2_r;
-    last_pipe_r <= {last_pipe_r[GF_INV_STAGES-2:0], last_3_r};
-    sym_last_r  <= last_pipe_r[GF_INV_STAGES-1];
   end
 
   assign o_sym_valid = sym_valid_r;

@@ -402,9 +402,12 @@ module rbl_reencoder
   // ---------------------------------------------------------------------------
   // Erasure values
   // ---------------------------------------------------------------------------
-  gf_t denom_inv;
-  gf_t delay_beta_r[GF_INV_STAGES];
-  e_t  delay_e_r   [GF_INV_STAGES];
+  gf_t  denom_inv;
+  gf_t  delay_beta_r[GF_INV_STAGES];
+  e_t   delay_e_r   [GF_INV_STAGES];
+  logic ram_we_r;
+  e_t   ram_addr_r;
+  gf_t  ram_wdata_r;
 
   rbl_gf_inv #(
     .FIELD_POLY(FIELD_POLY)
@@ -417,13 +420,13 @@ module rbl_reencoder
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int stage = 0; stage < GF_INV_STAGES; stage++) delay_valid_r[stage] <= 1'b0;
-      o_ram_we <= 1'b0;
+      ram_we_r <= 1'b0;
     end else begin
       delay_valid_r[0] <= post_valid_r;
       for (int stage = 1; stage < GF_INV_STAGES; stage++) begin
         delay_valid_r[stage] <= delay_valid_r[stage-1];
       end
-      o_ram_we <= delay_valid_r[GF_INV_STAGES-1];
+      ram_we_r <= delay_valid_r[GF_INV_STAGES-1];
     end
   end
 
@@ -435,9 +438,13 @@ module rbl_reencoder
       delay_e_r[stage]    <= delay_e_r[stage-1];
     end
 
-    o_ram_addr  <= delay_e_r[GF_INV_STAGES-1];
-    o_ram_wdata <= gf_mul(delay_beta_r[GF_INV_STAGES-1], denom_inv, FIELD_POLY);
+    ram_addr_r  <= delay_e_r[GF_INV_STAGES-1];
+    ram_wdata_r <= gf_mul(delay_beta_r[GF_INV_STAGES-1], denom_inv, FIELD_POLY);
   end
+
+  assign o_ram_we    = ram_we_r;
+  assign o_ram_addr  = ram_addr_r;
+  assign o_ram_wdata = ram_wdata_r;
 
   // ---------------------------------------------------------------------------
   // Results

@@ -82,9 +82,16 @@ module rbl_select
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_last_r <= 1'b0;
+    end else if (accept) begin
+      queue_last_r <= i_vec_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (accept) begin
       queue_index_r <= i_vec_index;
-      queue_last_r  <= i_vec_last;
       queue_q0_r    <= i_vec_q0;
       queue_q1_r    <= i_vec_q1;
     end
@@ -132,15 +139,23 @@ module rbl_select
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_r        <= '0;
+      engine_last_r <= 1'b0;
+    end else if (load) begin
+      base_r        <= '0;
+      engine_last_r <= queue_last_r;
+    end else if (engine_busy_r) begin
+      base_r <= base_r + pos_t'(LANES);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (load) begin
-      base_r          <= '0;
       engine_index_r  <= queue_index_r;
-      engine_last_r   <= queue_last_r;
       engine_degree_r <= queue_degree;
       engine_q0_r     <= queue_q0_r;
       engine_q1_r     <= queue_q1_r;
-    end else if (engine_busy_r) begin
-      base_r <= base_r + pos_t'(LANES);
     end
   end
 
@@ -196,17 +211,19 @@ module rbl_select
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flag_valid_r <= 1'b0;
+      flag_first_r <= 1'b0;
+      flag_last_r  <= 1'b0;
       count_done_r <= 1'b0;
     end else begin
       flag_valid_r <= engine_busy_r;
+      flag_first_r <= (base_r == '0);
+      flag_last_r  <= step_last;
       count_done_r <= flag_valid_r && flag_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    flag_r       <= lane_root;
-    flag_first_r <= (base_r == '0);
-    flag_last_r  <= step_last;
+    flag_r <= lane_root;
   end
 
   always_comb begin
@@ -246,7 +263,9 @@ module rbl_select
 
   // The last flag always follows the vector, selected or not.
   always_ff @(posedge i_clk) begin
-    if (step_last) begin
+    if (!i_rst_n) begin
+      cand_last_r <= 1'b0;
+    end else if (step_last) begin
       cand_last_r <= engine_last_r;
     end
   end

@@ -15,6 +15,7 @@ package rbl_types_pkg;
   localparam int LLR_LANES   = 8;
   localparam int IN_DATA_W   = LLR_W * LLR_LANES;
   localparam int OUT_DATA_W  = 16;
+  localparam int RAM_DATA_W  = 2 * GF_W;
   localparam int REL_W       = 4;
   localparam int REL_MAX     = 15;
   localparam int LRB_W       = 3;
@@ -66,6 +67,8 @@ package rbl_types_pkg;
   // ---------------------------------------------------------------------------
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
+  localparam int APB_STRB_W = APB_DATA_W / 8;
+  localparam int APB_PROT_W = 3;
 
   localparam logic [APB_ADDR_W-1:0] REG_ETA           = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_NS            = 12'h004;
