@@ -102,12 +102,14 @@ come from simulation and do not depend on the machine.
 | Cover points of the test plan hit | 18 of 18 | 18 of 18 | all | `make coverage` |
 | Mutants killed | 29 of 30, one proved equivalent by eqy | | | `make mutants` |
 | Slot scheduler proofs (ordering, ownership, nothing lost, every word freed within 28 cycles under the stated environment) | unbounded, pass | | | `make formal` |
-| Standard cells after synthesis | 80,424 | 117,039 | | `make synth` |
-| Area after synthesis, SRAM macros included | 1.14 mm2 | 1.60 mm2 | | `make synth` |
-| Worst setup slack at the slow corner, data pins, before placement | +2.76 ns | +2.80 ns | >= 0 at 80 MHz | `make synth` |
+| Standard cells after synthesis | 76,841 | 110,395 | | `make synth` |
+| Area after synthesis, SRAM macros included | 1.10 mm2 | 1.53 mm2 | | `make synth` |
+| Worst setup slack at the slow corner, before placement | +3.15 ns | +3.10 ns | >= 0 at 80 MHz | `make synth` |
 
 The synthesis slack is taken on the netlist before placement, with no wire
-parasitics and with reset paths excluded, so it is an early figure. Place
+parasitics and with the reset paths into registers excluded, so it is an early
+figure. The worst path runs from i_m_axis_tready through the status beat into
+the 32-bit counters. Place
 and route (`make pnr`) is not part of this release and has not been run.
 
 ## Known issues
