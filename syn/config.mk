@@ -1,34 +1,94 @@
 # =============================================================================
-# config.mk : OpenROAD flow setup for one decoder build on IHP SG13G2
+# config.mk : OpenROAD flow setup for one build or one unit on IHP SG13G2
 # =============================================================================
 
+# RBL_UNIT names a unit that rbl_lcc_top instantiates, or lcc for the build
+# top. The build top is synthesized and timed. Layout runs unit by unit.
 RBL_BUILD ?= 255_239
+RBL_UNIT  ?= lcc
 RBL_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SRAM_DIR   = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM       = RM_IHPSG13_1P_256x16_c2_bm_bist
 
+# -----------------------------------------------------------------------------
+# Design and build parameters
+# -----------------------------------------------------------------------------
+NSYM_255_239         = 16
+NSYM_255_223         = 32
+ETA_MAX_255_239      = 3
+ETA_MAX_255_223      = 4
+ADMIT_PERIOD_255_239 = 360
+ADMIT_PERIOD_255_223 = 960
+
+NSYM         = $(NSYM_$(RBL_BUILD))
+ETA_MAX      = $(ETA_MAX_$(RBL_BUILD))
+ADMIT_PERIOD = $(ADMIT_PERIOD_$(RBL_BUILD))
+
+PARAMS_ctrl      = NSYM $(NSYM) ETA_MAX $(ETA_MAX)
+PARAMS_ingest    = NSYM $(NSYM) ADMIT_PERIOD $(ADMIT_PERIOD)
+PARAMS_word_buf  =
+PARAMS_reencoder = NSYM $(NSYM) ETA_MAX $(ETA_MAX)
+PARAMS_interp    = NSYM $(NSYM) ETA_MAX $(ETA_MAX)
+PARAMS_select    = NSYM $(NSYM)
+PARAMS_recover   = NSYM $(NSYM)
+PARAMS_outcheck  = NSYM $(NSYM)
+
+ifeq ($(RBL_UNIT),lcc)
 export DESIGN_NAME     = rbl_lcc_$(RBL_BUILD)
 export DESIGN_NICKNAME = rbl_lcc_$(RBL_BUILD)
-export PLATFORM        = ihp-sg13g2
-
 export VERILOG_FILES   = $(addprefix $(RBL_ROOT)/rtl/,$(shell cat $(RBL_ROOT)/rtl/rbl_core.f)) \
                          $(RBL_ROOT)/rtl/rbl_lcc_$(RBL_BUILD).sv
+else
+export DESIGN_NAME        = rbl_$(RBL_UNIT)
+export DESIGN_NICKNAME    = rbl_$(RBL_UNIT)_$(RBL_BUILD)
+export VERILOG_FILES      = $(addprefix $(RBL_ROOT)/rtl/,$(shell cat $(RBL_ROOT)/rtl/rbl_core.f))
+export VERILOG_TOP_PARAMS = $(PARAMS_$(RBL_UNIT))
+endif
+
+export PLATFORM        = ihp-sg13g2
 export VERILOG_DEFINES = -D RBL_SRAM_MACRO
 export SDC_FILE        = $(RBL_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
+# -----------------------------------------------------------------------------
 # Word and output buffers
+# -----------------------------------------------------------------------------
 export ADDITIONAL_LEFS      = $(SRAM_DIR)/lef/$(SRAM).lef
 export ADDITIONAL_GDS       = $(SRAM_DIR)/gds/$(SRAM).gds
 export ADDITIONAL_SLOW_LIBS = $(SRAM_DIR)/lib/$(SRAM)_slow_1p08V_125C.lib
 export ADDITIONAL_TYP_LIBS  = $(SRAM_DIR)/lib/$(SRAM)_typ_1p20V_25C.lib
 export ADDITIONAL_FAST_LIBS = $(SRAM_DIR)/lib/$(SRAM)_fast_1p32V_m55C.lib
 
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
 export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+# Units with SRAM macros get a fixed die, and their power grid adds Metal5
+# stripes over the macros' Metal4 rails. The other units are sized by
+# utilization, which gives every one of them a core above 100 um.
+MACRO_DIE_word_buf = 0 0 660 420
+MACRO_DIE_outcheck = 0 0 620 460
+
+RBL_DIE = $(MACRO_DIE_$(RBL_UNIT))
+
+ifneq ($(RBL_DIE),)
+export DIE_AREA      = $(RBL_DIE)
+export CORE_AREA     = 20 20 $(shell echo $(word 3,$(RBL_DIE)) - 20 | bc) \
+                       $(shell echo $(word 4,$(RBL_DIE)) - 20 | bc)
+export PLACE_DENSITY = 0.55
+export PDN_TCL       = $(RBL_ROOT)/syn/pdn.tcl
+export MACRO_PLACEMENT_TCL = $(RBL_ROOT)/syn/macro_place.tcl
+export MACRO_PLACE_HALO    = 10 10
+else
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
-export USE_FILL         = 1
+endif
+
+export USE_FILL = 1

@@ -33,3 +33,24 @@ if missing:
 
 print(f"rbl_lcc_{build}: cells {fields['rbl_cells']}, area {fields['area_um2']:.0f} um2, "
       f"worst setup slack (slow corner, data pins) {fields['rbl_wns_slow']} ns")
+
+# -----------------------------------------------------------------------------
+# Stream handshake paths
+# -----------------------------------------------------------------------------
+# Every check prints exactly one count line, and each path found one more line.
+errors = []
+for check in ("in", "out"):
+    values = re.findall(rf"^rbl_stream_paths {check} (.*)$", sta_text, re.M)
+    if len(values) != 1 or not re.fullmatch(r"\d+", values[0].strip()):
+        errors.append(f"stream check {check} unparsed: {values}")
+        continue
+    paths = re.findall(rf"^rbl_stream_path {check} (\S+ \S+)$", sta_text, re.M)
+    if int(values[0]) != len(paths):
+        errors.append(f"stream check {check} counts {values[0]} paths but lists {len(paths)}")
+    elif paths:
+        errors.append(f"stream check {check} finds {len(paths)} paths: {', '.join(paths)}")
+    else:
+        print(f"rbl_lcc_{build}: no combinational stream path {check}")
+
+if errors:
+    sys.exit(f"rbl_lcc_{build}: " + "; ".join(errors))
