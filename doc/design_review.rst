@@ -7,8 +7,9 @@ Rabaul-LCC Design Review
 
 The architecture was reviewed before design work against concrete failing
 cases in three classes: ordinary operation, limits and errors and mode
-changes, and budgets. Every finding below was fixed in the architecture
-before the RTL was written. The table gives each failing case, its severity,
+changes, and budgets. Findings DR-1 to DR-7 were fixed in the architecture
+before the RTL was written, and DR-8 to DR-10 came from the review of a later
+change to the input handshake. The table gives each failing case, its severity,
 the fix and the test or run that covers it. Test names are case files in
 dv/tests/cases/ run by ``make test``.
 
@@ -86,6 +87,42 @@ dv/tests/cases/ run by ``make test``.
        ``lcc_255_223_registers`` (snapshot and counter reads one cycle
        before, in and after status and completing beats), ``unit_regs``
        (CORRECTED wrap past 2^32, snapshot and read in the increment cycle)
+   * - DR-8
+     - A completing beat offered before the admit window opens. tready was
+       decided from i_s_axis_tlast of the beat on the port, so the input
+       stream had a path from an input pin to an output pin of the same
+       stream, and a register slice in front of the block saw its ready
+       depend on its own payload.
+     - medium
+     - tready is a register set one cycle ahead from the frame state, the
+       next position, the admit counter and the allow flag. Beat N_s-1 is
+       still held until the window opens. An early tlast is accepted, its
+       fill runs at once and its completion and word hand-off wait for the
+       window.
+     - ``lcc_*_length`` (early tlast before the window, pending completion
+       asserted exactly ADMIT_PERIOD after the previous one), ``lcc_*_admit_edge``,
+       ``lcc_*_complete_stall`` and ``lcc_*_reset_held``, the per-cycle tready
+       check of rbl_input_check and the tready assertions of rbl_ingest on
+       every case, and the stream-port path check of ``make synth``
+   * - DR-9
+     - A one-beat frame of RS(255,239) whose tlast is accepted 3 cycles after
+       the previous completion. Its completion waits 357 more cycles, and the
+       specification still gave the latency as the sum of the stage times,
+       which leaves that wait out.
+     - medium
+     - The specification adds the pending wait to the latency bound: at
+       most 1,511 and 3,330 cycles with the stage budgets, within 1,536 and
+       4,096.
+     - ``lcc_255_239_early_full`` and ``lcc_255_223_early_full`` (early tlast
+       while the block is full, latency measured against the bound)
+   * - DR-10
+     - An early tlast accepted before the window while FRAMES_IN is read.
+       The interface did not say whether FRAMES_IN counts the frame at its
+       tlast or at its later completion.
+     - low
+     - FRAMES_IN counts the frame in the cycle of its last beat.
+     - ``lcc_255_239_len_back`` (counters read in every cycle around pending
+       completions)
 
 2. Limits kept
 ==============

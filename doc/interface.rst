@@ -51,17 +51,59 @@ first beat, and the ETA register is sampled in the same cycle. The first beat
 accepted after reset, and the first beat after a frame has ended, start a
 frame.
 
-A frame whose tlast comes at beat i < N_s - 1 is completed by the block with
+A frame whose tlast comes at beat i < N_s - 1 is filled up by the block with
 N_s - 1 - i symbols whose LLRs are all zero (hard value zero, reliability
-zero, LRB 0), one per cycle with tready low. A frame with no tlast on beat
-N_s - 1 ends at that beat, and the following beats up to and including the
-next beat with tlast are accepted and dropped. Both cases set the length-error
-flag of the word, and the word is decoded and output as usual.
+zero, LRB 0), one per cycle from the cycle after its tlast, with tready low.
+A frame with no tlast on beat N_s - 1 ends at that beat, and the following
+beats up to and including the next beat with tlast are accepted and dropped.
+Both cases set the length-error flag of the word, and the word is decoded and
+output as usual.
 
-The beat that completes a frame (beat N_s - 1, or an earlier beat with tlast)
-is accepted no sooner than ADMIT_PERIOD cycles after the beat that completed
-the previous frame. tready is also low at a first beat while no word slot is
-free.
+Frames are paced by their completion cycle K. A frame that ends at beat
+N_s - 1 is completed in the cycle in which that beat is accepted. A frame that
+ends early, with tlast on beat i < N_s - 1, is completed in the cycle in which
+that beat is accepted or in cycle K_prev + ADMIT_PERIOD, whichever is later,
+where K_prev is the completion cycle of the previous frame. Beat N_s - 1 is
+never accepted before cycle K_prev + ADMIT_PERIOD. A beat with tlast cannot be
+refused for its tlast, so an early tlast is accepted and its fill symbols are
+inserted at once, and only the completion waits. The first frame after reset
+is not paced.
+
+tready is driven by a register, gated only by i_rst_n. Its value in a cycle never depends on tvalid,
+tdata, tuser or tlast in that cycle, and once high it stays high until a beat
+is accepted or i_rst_n is low. It is low only in the cycles given below.
+
+=========================================================  ==================
+Cycles with tready low                                     Cause
+=========================================================  ==================
+every cycle in which i_rst_n is low                        reset
+the N_s - 1 - i cycles after a tlast on beat i < N_s - 1    fill symbols
+with beat N_s - 1 next, every cycle before K_prev +         pacing
+ADMIT_PERIOD
+with a first beat next, from the end of the previous       word slots
+frame until one cycle after the block can take a new word
+=========================================================  ==================
+
+Within a frame, tready is therefore high at beats 1 to N_s - 2, and after a
+frame without tlast on beat N_s - 1 it is high for every dropped beat. The
+block can take a new word when a word slot is free and the previous word has
+left ingest. A word holds a slot from its first beat until recovery has read
+its symbols, and there are four slots. The previous word leaves ingest no
+sooner than 5 cycles after its last symbol (beat N_s - 1 or the last fill
+symbol, in cycle L) and 2 cycles after its completion, and later while the
+word before it is still in the re-encoder. With the block otherwise idle,
+tready rises for the next first beat in cycle max(L + 6, K + 3, D + 1) exactly,
+where D is the cycle of the accepted tlast beat that ends a run of dropped
+beats (D = K when there is none).
+
+The block expects each LLR at two steps per natural LLR unit, rounded to the
+nearest step and saturated to -16 .. 15, so the 5-bit range covers natural
+magnitudes up to about 7.5. For BPSK over AWGN, with bit 0 sent as +1 at
+amplitude A, the natural LLR of a received sample y is 2Ay/sigma^2, which is
+4 (Es/N0) y for unit amplitude. The demodulator therefore multiplies y by
+4A/sigma^2, with A and sigma^2 taken from its own amplitude and noise
+estimates, and then rounds and saturates. Other scalings are decoded by the
+same rules at a higher frame error rate.
 
 3. Output stream
 ================
@@ -118,7 +160,10 @@ Offset   Name            Type  Reset           Fields
 0x040    SHADOW_0 .. 5   RO    0               snapshot of 0x020 .. 0x034, same order
 =======  ==============  ====  ==============  ================================================
 
-Unused bits read as zero. A read of SNAPSHOT returns zero. Counters are 32
+Unused bits read as zero. A read of SNAPSHOT returns zero. FRAMES_IN counts
+a frame in the cycle in which its last beat (beat N_s - 1, or a beat with
+tlast) is accepted, also where the completion of that frame is still
+pending. Counters are 32
 bits wide and wrap. They are cleared only by reset. Words in flight counts
 words whose first beat was accepted and whose status beat was not yet
 transferred, and idle is set when it is zero.
@@ -153,5 +198,7 @@ Completing input beat and a status beat             both counters increment
 The block has one reset, which clears every word in flight, the counters and
 the registers. In every cycle in which i_rst_n is low, o_s_axis_tready,
 o_m_axis_tvalid and o_pready are low, so no port accepts or offers a
-transfer. In the first cycle after i_rst_n has been sampled high, the input
-stream may accept a first beat and an APB access completes normally.
+transfer. In the first cycle after i_rst_n has been sampled high, tready is
+high, the input stream may accept a first beat and an APB access completes
+normally. A reset in the middle of a frame loses the frame, its pending
+completion and the beats already accepted.

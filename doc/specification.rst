@@ -82,6 +82,15 @@ magnitude over its eight lanes, and its least reliable bit (LRB) is the lowest
 lane index with that magnitude. The flipped symbol is the hard symbol with its
 LRB inverted, and delta_e = 2^LRB is the field element that does it.
 
+The LLRs are expected at two steps per natural LLR unit (2y/sigma^2 for BPSK
+over AWGN), rounded and saturated to the 5-bit range. The demodulator sets
+this scaling from its noise estimate, as given in "Rabaul-LCC Interface",
+section 2. Because the reliability is the smallest of eight magnitudes, the
+symbols that form R-bar and the flip candidates lie far below saturation,
+and a finer step orders them better than a wider range would. Of the scalings
+from 0.25 to 2 steps per unit, 2 gave the fewest fixed-point frame failures
+at the 1% floating-point SNR summed over both builds (``make scale``).
+
 3. Algorithm
 ============
 
@@ -263,8 +272,8 @@ Each stage is IDLE, BUSY or HELD (done, result not yet copied). The scheduler
 starts stage k+1 when stage k is HELD and stage k+1 is IDLE, and stage 4 also
 needs a free output slot. Stage k returns to IDLE in the cycle stage k+1
 starts. Stage 1 is started by the first beat of a frame, which ingest accepts
-only while a word slot is free and stage 1 is IDLE. Words therefore move
-strictly in arrival order.
+only when a word slot was free and stage 1 was IDLE in the previous cycle
+(4.4). Words therefore move strictly in arrival order.
 
 The results handed from stage to stage are listed below.
 
@@ -306,19 +315,43 @@ affect a word in flight.
 4.4 Flow control and pacing
 ---------------------------
 
-Ingest accepts the completing beat of a frame (beat N_s-1, or an earlier beat
-with tlast) no sooner than ADMIT_PERIOD cycles after the completing beat of
-the previous frame, and holds it with tready low until then. Every later stage
-fits within ADMIT_PERIOD, so words do not queue behind each other and the
-latency is the sum of the stage times. Because ADMIT_PERIOD is shorter than
-the word period, the block catches up after a sink stall while the source
-offers words at the rated rate. After a sink stall of S cycles under rated
-input, the input is back on its schedule within
+Ingest paces words by their completion cycle. A frame that ends at beat
+N_s-1 completes in the cycle in which that beat is accepted, and ingest holds
+beat N_s-1 with tready low until ADMIT_PERIOD cycles after the previous
+completion. Every later stage fits within ADMIT_PERIOD, so words do not queue
+behind each other and the latency is the sum of the stage times. Because
+ADMIT_PERIOD is shorter than the word period, the block catches up after a
+sink stall while the source offers words at the rated rate. After a sink
+stall of S cycles under rated input, the input is back on its schedule within
 ceil(S / (WORD_PERIOD - ADMIT_PERIOD)) words (63 words for a 1,500-cycle stall
 in RS(255,239)), and because at most six words are in flight, the latency of
-every word is back within its bound by the eighth word after the stall ends. The streamer reads ahead into a two-entry skid
-buffer and sends one beat in every cycle in which the sink is ready.
-Backpressure reaches the input as a low tready and never loses a word.
+every word is back within its bound by the eighth word after the stall ends.
+
+tready is a register, set one cycle ahead from the state that the next beat
+will meet (the frame state, the next position, the admit counter one cycle on
+and the allow flag of the scheduler). It never depends on the beat on the
+port, so ingest cannot refuse a beat for its tlast. A frame whose early tlast
+is accepted before the admit window opens is filled at once, its completion
+stays pending until the window opens, and the ``o_done`` hand-off of its word
+waits for that completion. Such a completion falls exactly ADMIT_PERIOD
+cycles after the previous one. The next frame cannot start before it, so at
+most one completion is pending. The wait adds up to ADMIT_PERIOD - 1 cycles
+to the latency of that word, which is counted from its tlast, and the
+latency is then the wait plus the stage times. With the budgets of section 5
+and N_s = 255, it is at most 359 + 200 + 340 + 271 + 341 = 1,511 cycles in
+RS(255,239) with the sink ready on 75% of cycles, and
+959 + 500 + 960 + 271 + 640 = 3,330 cycles in RS(255,223) at 40%, within the
+latency bounds of 1,536 and 4,096. Holding the tlast beat at the port instead
+would not shorten this wait.
+
+The allow flag falls only when ingest starts a word, so an allow seen in one
+cycle still holds in the next, and tready at a first beat follows allow one
+cycle late. This costs one cycle between frames. The ingest stage itself and
+every hand-off keep their timing.
+
+The streamer reads ahead into a two-entry skid buffer and sends one beat in
+every cycle in which the sink is ready. Backpressure reaches the input as a
+low tready and never loses a word.
 
 5. Budgets and timing
 =====================
@@ -336,6 +369,10 @@ Recovery and output check            N_s + 16             N_s + 16
 Output streaming                     N_s + 1 beats        N_s + 1 beats
 ADMIT_PERIOD                         360                  960
 ===================================  ===================  ===================
+
+Ingest finishes 3 cycles after the last symbol of the word, or in the
+completion cycle of a frame whose early tlast came before its admit window
+opened, if that is later.
 
 The re-encoder takes a fixed 2 NSYM + 1 + NSYM ceil(NSYM/4) + r + 7 cycles,
 where r is the number of Horner lanes used in its last round (108 cycles for

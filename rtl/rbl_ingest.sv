@@ -62,6 +62,10 @@ module rbl_ingest
   e_t                         next_e_nxt;
   logic         [ADMIT_W-1:0] admit_wait_r;
   logic         [ADMIT_W-1:0] admit_wait_nxt;
+  logic                       completion_pending_r;
+  logic                       completion_pending_nxt;
+  logic                       ready_r;
+  logic                       ready_nxt;
   logic                       word_busy_r;
   logic                       word_busy_nxt;
   logic                       len_err_r;
@@ -70,31 +74,22 @@ module rbl_ingest
   e_t                         beat_e;
   logic                       beat_final;
   logic                       admit_open;
-  logic                       ready;
+  logic                       admit_open_nxt;
   logic                       beat_taken;
   logic                       beat_kept;
   logic                       beat_completes;
+  logic                       frame_completes;
+  logic                       completion_waits;
   logic                       fill_emit;
 
   // The first beat takes its position from the live N_s register, later beats
   // from the countdown.
-  assign beat_e     = (frame_state_r == FRAME_IDLE) ? e_t'(i_cfg_n_s - 1'b1) : next_e_r;
-  assign beat_final = i_s_axis_tlast || (beat_e == '0);
-  assign admit_open = (admit_wait_r == '0);
-
-  // Input handshake
-  always_comb begin
-    unique case (frame_state_r)
-      FRAME_IDLE: ready = i_allow && (!beat_final || admit_open);
-      FRAME_RECV: ready = !beat_final || admit_open;
-      FRAME_FILL: ready = 1'b0;
-      FRAME_DROP: ready = 1'b1;
-      default:    ready = 1'b0;
-    endcase
-  end
+  assign beat_e          = (frame_state_r == FRAME_IDLE) ? e_t'(i_cfg_n_s - 1'b1) : next_e_r;
+  assign beat_final      = i_s_axis_tlast || (beat_e == '0);
+  assign admit_open      = (admit_wait_r == '0);
 
   // Reset gates tready directly so that no beat is taken during reset.
-  assign o_s_axis_tready = i_rst_n && ready;
+  assign o_s_axis_tready = i_rst_n && ready_r;
 
   assign beat_taken      = i_s_axis_tvalid && o_s_axis_tready;
   assign beat_kept       = beat_taken && (frame_state_r inside {FRAME_IDLE, FRAME_RECV});
@@ -144,29 +139,56 @@ module rbl_ingest
   end
 
   // Completion pacing
+  // tready cannot refuse an early tlast, so a frame whose tlast is taken before
+  // the admit window opens is filled at once and completes when it opens.
+  assign frame_completes        = admit_open && (beat_completes || completion_pending_r);
+  assign completion_pending_nxt = (beat_completes || completion_pending_r) && !admit_open;
+  assign completion_waits       = completion_pending_r && !admit_open;
+
   always_comb begin
     admit_wait_nxt = admit_wait_r;
-    if (beat_completes) begin
+    if (frame_completes) begin
       admit_wait_nxt = ADMIT_W'(ADMIT_LOAD);
     end else if (!admit_open) begin
       admit_wait_nxt = admit_wait_r - 1'b1;
     end
   end
 
+  assign admit_open_nxt = (admit_wait_nxt == '0);
+
+  // Input handshake
+  // tready is decided a cycle ahead from the state that the next beat meets,
+  // so it never depends on the beat on the port. The scheduler lowers i_allow
+  // only when ingest starts a word, so an allow seen now still holds in the
+  // next cycle.
+  always_comb begin
+    unique case (frame_state_nxt)
+      FRAME_IDLE: ready_nxt = i_allow;
+      FRAME_RECV: ready_nxt = (next_e_nxt != '0) || admit_open_nxt;
+      FRAME_FILL: ready_nxt = 1'b0;
+      FRAME_DROP: ready_nxt = 1'b1;
+      default:    ready_nxt = 1'b0;
+    endcase
+  end
+
   // Control registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frame_state_r <= FRAME_IDLE;
-      next_e_r      <= '0;
-      admit_wait_r  <= '0;
-      word_busy_r   <= 1'b0;
-      len_err_r     <= 1'b0;
+      frame_state_r        <= FRAME_IDLE;
+      next_e_r             <= '0;
+      admit_wait_r         <= '0;
+      completion_pending_r <= 1'b0;
+      ready_r              <= 1'b1;
+      word_busy_r          <= 1'b0;
+      len_err_r            <= 1'b0;
     end else begin
-      frame_state_r <= frame_state_nxt;
-      next_e_r      <= next_e_nxt;
-      admit_wait_r  <= admit_wait_nxt;
-      word_busy_r   <= word_busy_nxt;
-      len_err_r     <= len_err_nxt;
+      frame_state_r        <= frame_state_nxt;
+      next_e_r             <= next_e_nxt;
+      admit_wait_r         <= admit_wait_nxt;
+      completion_pending_r <= completion_pending_nxt;
+      ready_r              <= ready_nxt;
+      word_busy_r          <= word_busy_nxt;
+      len_err_r            <= len_err_nxt;
     end
   end
 
@@ -255,14 +277,17 @@ module rbl_ingest
   rel_t sym_rel_r;
   lrb_t sym_lrb_r;
   logic done_r;
+  logic done_held_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sym_valid_r <= 1'b0;
       done_r      <= 1'b0;
+      done_held_r <= 1'b0;
     end else begin
       sym_valid_r <= in_valid_r;
       done_r      <= sym_valid_r && (sym_e_r == '0);
+      done_held_r <= (done_r || done_held_r) && completion_waits;
     end
   end
 
@@ -274,9 +299,9 @@ module rbl_ingest
     sym_lrb_r  <= tree_lrb[1];
   end
 
-  // Word ownership
-  assign word_busy_nxt = o_start || (word_busy_r && !done_r);
-  assign o_done        = done_r;
+  // Word hand-off waits for a pending completion
+  assign o_done        = (done_r || done_held_r) && !completion_waits;
+  assign word_busy_nxt = o_start || (word_busy_r && !o_done);
   assign o_len_err     = len_err_r;
 
   // ---------------------------------------------------------------------------
@@ -329,16 +354,19 @@ module rbl_ingest
   logic [      E_W:0] check_writes_r;
   logic [SINCE_W-1:0] check_since_r;
   logic               check_seen_r;
+  logic               check_completed_r;
   logic               check_hold_r;
   logic               check_len_err_r;
+  e_t                 check_beat_e_r;
 
   // Checker state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      check_writes_r <= '0;
-      check_since_r  <= '0;
-      check_seen_r   <= 1'b0;
-      check_hold_r   <= 1'b0;
+      check_writes_r    <= '0;
+      check_since_r     <= '0;
+      check_seen_r      <= 1'b0;
+      check_completed_r <= 1'b0;
+      check_hold_r      <= 1'b0;
     end else begin
       check_hold_r <= (o_done || !word_busy_r) && !o_start;
       if (o_start) begin
@@ -347,7 +375,12 @@ module rbl_ingest
       end else if (o_ram_we) begin
         check_writes_r <= check_writes_r + 1'b1;
       end
-      if (beat_completes) begin
+      if (frame_completes) begin
+        check_completed_r <= 1'b1;
+      end else if (o_start) begin
+        check_completed_r <= 1'b0;
+      end
+      if (frame_completes) begin
         check_since_r <= SINCE_W'(1);
         check_seen_r  <= 1'b1;
       end else if (check_since_r <= SINCE_W'(ADMIT_PERIOD)) begin
@@ -356,9 +389,29 @@ module rbl_ingest
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    check_beat_e_r <= beat_e;
+  end
+
   // Handshake and word order
   a_ready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_s_axis_tready);
+
+  a_ready_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_axis_tready && !i_s_axis_tvalid |=> o_s_axis_tready || !i_rst_n);
+
+  a_ready_first_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_axis_tready && frame_state_r == FRAME_IDLE |-> i_allow);
+
+  a_ready_final_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_axis_tready && frame_state_r == FRAME_RECV && next_e_r == '0 |-> admit_open);
+
+  a_beat_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_kept |=> o_ram_we && o_ram_addr == check_beat_e_r);
 
   a_start_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start |-> i_allow && !word_busy_r);
@@ -392,7 +445,19 @@ module rbl_ingest
 
   a_pacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_completes && check_seen_r |-> check_since_r >= SINCE_W'(ADMIT_PERIOD));
+    frame_completes && check_seen_r |-> check_since_r >= SINCE_W'(ADMIT_PERIOD));
+
+  a_pending_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    completion_pending_r && frame_completes |-> check_since_r == SINCE_W'(ADMIT_PERIOD));
+
+  a_pending_early_tlast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_completes && !admit_open |-> i_s_axis_tlast && beat_e != '0 && !completion_pending_r);
+
+  a_done_after_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done |-> check_completed_r || frame_completes);
 
   // Previous values are kept in registers, because $stable on these array
   // elements misfired in Verilator 5.052.
