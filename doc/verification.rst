@@ -38,7 +38,14 @@ Order                           words leave in order, none lost or duplicated
 Correction                      every word in ``.cor`` succeeds, at least 99% per run,
                                 every miss printed with seed and word index
 Latency                         last-in to last-out within 1,536 or 4,096 cycles
-Pacing                          completing beats at least ADMIT_PERIOD apart
+Pacing                          beat N_s-1 accepted no sooner than ADMIT_PERIOD cycles after
+                                the previous completion, an early tlast completing when it
+                                is accepted or when the window opens, whichever is later
+Input ready                     tready low only in reset, fill, pacing and frame-end cycles
+                                and while the block is busy, and low in every fill, pacing
+                                and frame-end cycle
+Ready from a register           tready never changes inside a cycle, and once high it
+                                stays high until a beat is accepted
 Reset                           no transfer accepted or offered while i_rst_n is low
 Counters                        the six counters and their shadows equal the model's
                                 counts at the end, and at every probe under traffic
@@ -79,7 +86,32 @@ registers           every register, reset value, strobe, PSLVERR case and PPROT 
 reset_*             reset in idle, in a frame, in an output packet, with every slot full and
                     repeatedly, each followed by a first beat and an APB access in the first
                     cycle after reset
+admit_edge          completing beats first offered 60, 3 and 1 cycles before, in and 1 cycle
+                    after the cycle in which the admit window opens, normal and early tlast,
+                    N_s 255 and 17 or 33
+complete_stall      tvalid withdrawn from a completing beat across the opening cycle, toggled
+                    every cycle, and the beat before it delayed to 2 or 1 cycles before the
+                    opening
+early_full          one-beat and other early-tlast frames and long late tlast while a sink
+                    stall fills the block, first beats refused, then one-beat frames at full
+                    rate, each completion pending for up to ADMIT_PERIOD-3 cycles
+reset_held          reset while a completing beat waits, on the bus or as a pending
+                    completion, 4 cycles before and in the opening cycle
 ==================  ============================================================================
+
+The input ready check (dv/tb/rbl_input_check.sv) is written from the input
+stream rules of the interface. It follows the frame position, N_s from the NS
+writes on the APB bus, the completion cycles and the words in flight at the
+ports. Between frames it requires tready to rise exactly in the cycle that the
+interface gives for an otherwise idle block, unless four or more words are in
+flight or the word two frames back has not yet started stage 3. The start of
+stage 3 is the one internal event it reads, and tready may then stay low for
+3 more cycles, a slack that the interface does not fix. The four cases above
+drive random tdata, tuser and tlast in every cycle without tvalid, and each
+fails when its situation is not reached (beat N_s-1 taken at the opening, an
+early tlast pending, a stall in the opening cycle, an early tlast followed by
+a first beat refused with four words in flight, or a held reset of each
+kind).
 
 4. Unit testbenches
 ===================
@@ -145,13 +177,92 @@ Plusarg                                  Effect
 +probe_every=N                           read counters and snapshots every N cycles
 +reg_test, +snap_align                   register map test, aligned snapshot probes
 +cfg_mode=                               where ETA and NS writes land
-+reset_after=, +reset_mode=, +reset_*    resets in traffic
++reset_after=, +reset_mode=, +reset_*    resets in traffic, ``held`` with a waiting
+                                         completing beat
++edge_mode=window|stall                  completing beats placed around the window opening
++src_garbage                             random payload in every cycle without tvalid
++input_full                              require an early tlast before a refused first beat
 +watchdog=, +drain=                      cycle limits
 =======================================  ===================================================
 
-7. Not covered
+7. Gate-level simulation
+========================
+
+``make gls`` simulates the RS(255,239) netlist written by ``make synth``
+(1_2_yosys.v in the synthesis work folder) in Icarus Verilog 13, with the
+standard-cell models of the PDK under -gno-specify and the Verilog model of
+the SRAM macro RM_IHPSG13_1P_256x16_c2_bm_bist. It fails when the netlist is
+missing or older than any file of the build's RTL. The testbench in dv/gls
+is self-contained, because the Verilator testbench does not run in Icarus. It
+has its own AXI4-Stream source and sink and APB4 master, driven by tasks. The
+source waits for tready on every beat and inserts random gaps, the sink is
+ready on a random 75% of cycles, and inputs are driven to zero while idle.
+
+The case is lcc_255_239_gls, which ``make test`` also runs in Verilator. Its
+five words are listed below.
+
+====  ==============================================  ============================
+Word  Content                                         Expected outcome
+====  ==============================================  ============================
+0     clean codeword                                  success, count 0
+1     five symbol errors                              success, count 5
+2     t+1 errors, one removed by flipping rank 1      success, vector 3, count 9
+3     t+NSYM errors                                   fallback
+4     three errors, N_s = 200, NS written before it   success, count 3
+====  ==============================================  ============================
+
+Every flip-flop and SRAM word starts unknown. i_rst_n is held low for 16
+cycles while an input beat and an APB write are offered, and the case then
+runs twice. Pass 1 starts right after this reset. Pass 2 follows a second
+reset of 16 cycles with the block idle and must be bit-exact. In pass 1 an
+unknown bit of tdata, tuser or a counter is counted and printed rather than
+failed, because the zero-delay gate models cannot resolve some logic that
+masks a register without reset, and a known bit that differs still fails. The
+checks are listed below.
+
+============================  =========================================================
+Check                         Rule
+============================  =========================================================
+Unknown control outputs       o_s_axis_tready, o_m_axis_tvalid, o_m_axis_tlast, o_pready
+                              and o_pslverr are 0 or 1 at every falling edge from the
+                              first cycle with i_rst_n high to the end, and the first
+                              unknown value ends the run
+Reset                         tready, tvalid and pready low in reset after its first edge
+Registers after reset         STATUS, ETA, NS, BUILD_CODE and BUILD_FIELD at their reset
+                              values after each reset, the first read in the first cycle
+                              out of reset
+Beat comparison               every output beat (tdata, tuser, tlast) equals the model's,
+                              with no missing or extra beat
+Stable output                 tdata, tuser and tlast held while tvalid is high and
+                              tready low
+APB                           no wait state and no PSLVERR on any access
+Counters                      the six counters equal the model's counts after each pass
+Watchdog                      no transfer for 1,536 cycles, or a run over 100,000 cycles
+============================  =========================================================
+
+The run ends with one line per pass, giving the words out, the words that
+were bit-exact and the unknown bits of pass 1, a line with the cycles
+simulated, then ``TEST PASSED`` or ``TEST FAILED``. vvp exits nonzero on a
+failure. The plusargs +seed=, +reset_cycles=, +sink_pct=, +src_gap_pct=,
++watchdog= and +max_cycles= can be given in GLS_ARGS.
+
+The results of ``make gls`` on the netlist of ``make synth`` are given below.
+
+=============================  =========================================
+Result                         Value
+=============================  =========================================
+Pass 1 (from X)                5 words out, 4 bit-exact, 143 unknown
+                               bits (137 in word 0, 6 in the SUCCESSES
+                               and FALLBACKS counters)
+Pass 2 (after reset)           5 of 5 words bit-exact, counters equal
+Unknown control outputs        none
+Cycles simulated               6,163
+Wall time of the simulation    60 to 110 s, plus about 10 s to compile
+=============================  =========================================
+
+8. Not covered
 ==============
 
-The gate-level simulation of the synthesized netlist in Icarus and place and
-route have not been run. Toggle and expression coverage are not part of the
-coverage target.
+Place and route has not been run. The gate-level simulation runs the
+synthesized netlist with zero delays, without the layout or its timing. Toggle
+and expression coverage are not part of the coverage target.

@@ -22,6 +22,7 @@ module rbl_axis_source
 
   int gap_pct = 0;
   int gap_max = 4;
+  bit garbage = 1'b0;
 
   initial begin
     o_tvalid = 1'b0;
@@ -37,6 +38,28 @@ module rbl_axis_source
     gap_pct = pct;
     gap_max = longest;
   endtask
+
+  // Random tdata, tuser and tlast in every cycle without tvalid
+  task automatic set_garbage();
+    garbage = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Payload without tvalid
+  // ---------------------------------------------------------------------------
+  // Changed two time units after the drive point, so that it also moves
+  // inside a cycle in which the block has already set tready.
+  initial begin
+    forever begin
+      @(posedge i_clk);
+      #3;
+      if (garbage && !o_tvalid) begin
+        o_tdata = DATA_W'({$urandom(), $urandom()});
+        o_tuser = TAG_W'($urandom());
+        o_tlast = 1'($urandom());
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Beats

@@ -206,19 +206,10 @@ module rbl_scoreboard
     input_ns.push_back(ns);
   endtask
 
-  // Completing beats must be at least ADMIT_PERIOD cycles apart
+  // Cycle of the beat that ended the frame, from which latency is counted.
+  // Pacing is checked by rbl_input_check, because an early tlast may be
+  // taken before the window opens and its completion then follows later.
   task automatic note_frame_done(input int unsigned cycle);
-    int unsigned previous;
-    if (input_done_cycle.size() > pace_first) begin
-      previous = input_done_cycle[input_done_cycle.size()-1];
-      if (cycle - previous < ADMIT_PERIOD)
-        tb_error($sformatf(
-                 "frame %0d completed %0d cycles after the previous one, ADMIT_PERIOD %0d",
-                 input_done_cycle.size(),
-                 cycle - previous,
-                 ADMIT_PERIOD
-                 ));
-    end
     input_done_cycle.push_back(cycle);
   endtask
 

@@ -3,4 +3,5 @@ rbl_axis_source.sv
 rbl_axis_sink.sv
 rbl_apb_master.sv
 rbl_scoreboard.sv
+rbl_input_check.sv
 rbl_tb_top.sv

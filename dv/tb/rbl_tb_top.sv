@@ -168,6 +168,25 @@ module rbl_tb_top
     .i_select_done  (select_done)
   );
 
+  rbl_input_check u_input_check (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_cycle        (cycle),
+    .i_s_tvalid     (s_tvalid),
+    .i_s_tready     (s_tready),
+    .i_s_tlast      (s_tlast),
+    .i_m_tvalid     (m_tvalid),
+    .i_m_tready     (m_tready),
+    .i_m_tlast      (m_tlast),
+    .i_psel         (psel),
+    .i_penable      (penable),
+    .i_pwrite       (pwrite),
+    .i_paddr        (paddr),
+    .i_pwdata       (pwdata),
+    .i_pstrb        (pstrb),
+    .i_interp_start (interp_start)
+  );
+
   // ---------------------------------------------------------------------------
   // Knobs
   // ---------------------------------------------------------------------------
@@ -202,6 +221,9 @@ module rbl_tb_top
   int    reset_frame    = 4;
   int    reset_every    = 0;
   bit    snap_align     = 1'b0;
+  string edge_mode      = "";
+  bit    src_garbage    = 1'b0;
+  bit    input_full     = 1'b0;
 
   task automatic read_knobs();
     int flag;
@@ -229,7 +251,10 @@ module rbl_tb_top
     void'($value$plusargs("reset_mode=%s", reset_mode));
     void'($value$plusargs("reset_frame=%d", reset_frame));
     void'($value$plusargs("reset_every=%d", reset_every));
+    void'($value$plusargs("edge_mode=%s", edge_mode));
     snap_align     = $test$plusargs("snap_align");
+    src_garbage    = $test$plusargs("src_garbage");
+    input_full     = $test$plusargs("input_full");
     if ($value$plusargs("latency_check=%d", flag)) latency_check = (flag != 0);
     sink_toggle    = $test$plusargs("sink_toggle");
     tput_check     = $test$plusargs("tput_check");
@@ -240,8 +265,10 @@ module rbl_tb_top
       tb_error($sformatf("unknown +src_mode=%s", src_mode));
     if (cfg_mode != "between" && cfg_mode != "in_frame" && cfg_mode != "first_beat")
       tb_error($sformatf("unknown +cfg_mode=%s", cfg_mode));
+    if (edge_mode != "" && edge_mode != "window" && edge_mode != "stall")
+      tb_error($sformatf("unknown +edge_mode=%s", edge_mode));
     if (reset_mode != "" && reset_mode != "idle" && reset_mode != "frame" && reset_mode != "output"
-        && reset_mode != "full" && reset_mode != "mixed")
+        && reset_mode != "full" && reset_mode != "mixed" && reset_mode != "held")
       tb_error($sformatf("unknown +reset_mode=%s", reset_mode));
   endtask
 
@@ -902,6 +929,150 @@ module rbl_tb_top
   endtask
 
   // ---------------------------------------------------------------------------
+  // Completing beats around the admit window
+  // ---------------------------------------------------------------------------
+  localparam int EDGE_WINDOW_PATTERNS = 5;
+  localparam int EDGE_STALL_PATTERNS  = 6;
+
+  int edge_offsets[EDGE_WINDOW_PATTERNS] = '{-60, -3, -1, 0, 1};
+  int edge_turn                          = 0;
+  int edge_placed[EDGE_STALL_PATTERNS];
+  bit edge_follow                        = 1'b0;
+  int held_resets                        = 0;
+  int held_inside                        = 0;
+
+  // Cycle in which the window of the next completion opens, zero when no
+  // frame has completed since reset
+  function automatic int unsigned window_opening();
+    if (!u_input_check.have_previous) return 0;
+    return u_input_check.opening();
+  endfunction
+
+  function automatic bit can_place(input int lead);
+    int unsigned opening;
+    opening = window_opening();
+    return opening != 0 && cycle + lead <= opening;
+  endfunction
+
+  task automatic idle_until(input int unsigned target);
+    while (cycle < target) u_source.idle(1);
+  endtask
+
+  // Patterns 4 and 5 of the stall mode delay the beat before the completing
+  // one so that it goes in two cycles or one cycle before the opening.
+  task automatic send_before_completing(input int item, output int unsigned accepted);
+    int pattern;
+    pattern = edge_turn % EDGE_STALL_PATTERNS;
+    if (edge_mode == "stall" && pattern >= 4 && can_place(3)) begin
+      idle_until(window_opening() - 6 + pattern);
+      edge_follow = 1'b1;
+      edge_placed[pattern]++;
+    end
+    u_source.send(item_data[item], item_user[item], item_last[item], accepted);
+  endtask
+
+  // Offers a completing beat around the opening of its window in the
+  // pattern of this turn. Stall patterns withdraw the beat and offer it
+  // again, with tvalid low in the opening cycle.
+  task automatic send_completing(input int item, output int unsigned accepted);
+    int unsigned opening;
+    int          pattern;
+    bit          taken;
+    opening = window_opening();
+    pattern = edge_turn % (edge_mode == "window" ? EDGE_WINDOW_PATTERNS : EDGE_STALL_PATTERNS);
+    edge_turn++;
+    taken = 1'b0;
+
+    if (edge_follow || !can_place(3)) begin
+      edge_follow = 1'b0;
+    end else if (edge_mode == "window") begin
+      if (int'(cycle) <= int'(opening) + edge_offsets[pattern]) begin
+        idle_until(opening + edge_offsets[pattern]);
+        edge_placed[pattern]++;
+      end
+    end else if (pattern < 3) begin
+      idle_until(opening - 3 + pattern);
+      u_source.send_within(item_data[item], item_user[item], item_last[item], 1, taken, accepted);
+      if (!taken) idle_until(opening + 1);
+      edge_placed[pattern]++;
+    end else begin
+      idle_until(opening - 3);
+      forever begin
+        u_source.send_within(item_data[item], item_user[item], item_last[item], 1, taken,
+                             accepted);
+        if (taken) break;
+        u_source.idle(1);
+      end
+      edge_placed[3]++;
+    end
+    if (!taken) u_source.send(item_data[item], item_user[item], item_last[item], accepted);
+  endtask
+
+  // Offers a completing beat before its window opens and resets while it
+  // waits, on the bus or inside the block. Every other turn asserts reset
+  // in the opening cycle itself.
+  task automatic reset_with_held_beat(input int item);
+    int unsigned opening;
+    int          hold;
+    bit          taken;
+    string       where;
+    if (!can_place(8)) begin
+      tb_info("completing beat too late to be held, reset without it");
+      reset_traffic("after a frame whose completing beat came too late");
+      return;
+    end
+    opening = window_opening();
+    hold    = (held_resets % 2 == 0) ? 4 : 3;
+    idle_until(opening - hold - (held_resets % 2 == 0 ? 4 : 0));
+    u_source.offer(item_data[item], item_user[item], item_last[item]);
+    taken = 1'b0;
+    repeat (hold) begin
+      @(negedge clk);
+      if (s_tready) taken = 1'b1;
+      @(posedge clk);
+      #1;
+      if (taken) u_source.idle(0);
+    end
+    held_resets++;
+    if (taken) begin
+      held_inside++;
+      where = "inside";
+    end else begin
+      where = "on the bus";
+    end
+    reset_traffic($sformatf("with a completing beat held %s, %0d cycles before its window", where,
+                            int'(opening - cycle)));
+  endtask
+
+  // Situations that the input cases exist for
+  function automatic void report_edges();
+    string text;
+    int    patterns;
+    if (input_full && u_input_check.early_when_full == 0)
+      tb_error("no early tlast was followed by a first beat refused with four words in flight");
+    if (input_full && u_input_check.busy_refusals == 0)
+      tb_error("no first beat was refused for a busy block");
+    if (reset_mode == "held" && (held_inside == 0 || held_inside == held_resets))
+      tb_error($sformatf("%0d of %0d held resets met the beat inside the block, both kinds due",
+                         held_inside, held_resets));
+    if (edge_mode == "") return;
+    if (u_input_check.window_hits == 0) tb_error("no beat N_s-1 was taken at the window opening");
+    if (u_input_check.pending == 0) tb_error("no early tlast came before the window opened");
+    if (edge_mode == "window" && u_input_check.early_at_opening == 0)
+      tb_error("no early tlast came within a cycle of the window opening");
+    if (edge_mode == "stall" && u_input_check.opening_stalls == 0)
+      tb_error("tvalid was never low in the opening cycle before beat N_s-1");
+    patterns = edge_mode == "window" ? EDGE_WINDOW_PATTERNS : EDGE_STALL_PATTERNS;
+    text = $sformatf("completing beats placed by pattern (%s):", edge_mode);
+    for (int pattern = 0; pattern < patterns; pattern++)
+      text = {text, $sformatf(" %0d", edge_placed[pattern])};
+    tb_info(text);
+    for (int pattern = 0; pattern < patterns; pattern++)
+      if (edge_placed[pattern] == 0)
+        tb_error($sformatf("no completing beat was placed in pattern %0d", pattern));
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Stimulus player
   // ---------------------------------------------------------------------------
   typedef enum int {
@@ -974,6 +1145,9 @@ module rbl_tb_top
     bit           full_armed;
     bit           taken;
     bit           aligned;
+    bit           held_armed;
+    bit           completes;
+    bit           next_completes;
     bit           skip[];
 
     state          = FRAME_IDLE;
@@ -989,6 +1163,7 @@ module rbl_tb_top
     cutting        = 1'b0;
     full_armed     = 1'b0;
     aligned        = 1'b0;
+    held_armed     = 1'b0;
     frames_started = 0;
     frames_done    = 0;
     start_cycle    = cycle;
@@ -1026,6 +1201,7 @@ module rbl_tb_top
               u_sink.hold(1'b1);
               full_armed = 1'b1;
             end
+            "held": held_armed = 1'b1;
             default: reset_beat = $urandom_range(current_ns - 2, 1);
           endcase
         end
@@ -1062,6 +1238,11 @@ module rbl_tb_top
         cfg_item = -1;
       end
 
+      // whether this beat or the next one completes the frame
+      completes = item_last[i] || (state == FRAME_BODY && frame_beat + 1 == frame_ns - 1);
+      next_completes = !completes && i + 1 < item_kind.size() && item_kind[i+1] == ITEM_BEAT
+          && (item_last[i+1] || (state == FRAME_IDLE ? 1 : frame_beat + 2) == frame_ns - 1);
+
       if (state == FRAME_IDLE && first_beat_due != 0) begin
         send_first_after_reset(i, accepted);
       end else if (state == FRAME_IDLE && cfg_item >= 0 && cfg_beat == 0) begin
@@ -1092,6 +1273,18 @@ module rbl_tb_top
                    && (item_last[i] || frame_beat + 1 == frame_ns - 1)) begin
         send_aligned(i, accepted);
         aligned = 1'b1;
+      end else if (held_armed && state == FRAME_BODY && completes) begin
+        held_armed = 1'b0;
+        reset_with_held_beat(i);
+        if (cfg_item >= 0) skip[cfg_item] = 1'b0;
+        cfg_item = -1;
+        cutting  = !item_last[i];
+        state    = FRAME_IDLE;
+        continue;
+      end else if (edge_mode != "" && state != FRAME_DROP && completes) begin
+        send_completing(i, accepted);
+      end else if (edge_mode != "" && state != FRAME_DROP && next_completes) begin
+        send_before_completing(i, accepted);
       end else begin
         u_source.send(item_data[i], item_user[i], item_last[i], accepted);
       end
@@ -1305,6 +1498,11 @@ module rbl_tb_top
       tb_error("the reset did not meet a full block");
     if (reset_mode == "mixed" && (full_statuses == 0 || u_scoreboard.partial_drops == 0))
       tb_error("the resets did not meet both a full block and an output packet");
+    if (reset_mode == "held") begin
+      tb_info($sformatf("%0d resets with a completing beat held, %0d of them inside the block",
+                        held_resets, held_inside));
+      if (held_resets == 0) tb_error("no reset met a held completing beat");
+    end
   endtask
 
   function automatic void finish_test();
@@ -1347,6 +1545,7 @@ module rbl_tb_top
     if (sink_toggle) u_sink.set_toggle();
     else if (sink_pct < 100) u_sink.set_random(sink_pct);
     if (src_mode == "gaps") u_source.set_gaps(src_gap_pct, 4);
+    if (src_garbage) u_source.set_garbage();
 
     @(posedge clk);
     #1;
@@ -1401,7 +1600,9 @@ module rbl_tb_top
 
     check_counters();
     report_measurements();
+    u_input_check.report();
     report_settings_and_resets();
+    report_edges();
     if (snap_align) report_alignment();
     finish_test();
   end
