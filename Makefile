@@ -7,7 +7,7 @@ BUILD_DIR ?= build
 PYTHON    ?= python3
 SHELL     := /bin/bash
 
-.PHONY: all lint elab test coverage formal gain sweep mutants synth clean
+.PHONY: all lint elab test coverage formal gain sweep scale mutants synth pnr gls clean
 
 all: lint elab test
 
@@ -67,6 +67,10 @@ gain:
 sweep:
 	$(PYTHON) dv/model/coding_gain.py sweep
 
+# Outside CI: finds LLR_SCALE in dv/model/words.py
+scale:
+	$(PYTHON) dv/model/coding_gain.py scale
+
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
@@ -89,6 +93,35 @@ synth:
 	    RUN_LOG_NAME_STEM=rbl_sta run || exit 1; \
 	  $(PYTHON) syn/report.py $$b $(SYNTH_DIR)/$$b || exit 1; \
 	done
+
+# -----------------------------------------------------------------------------
+# Layout unit by unit on IHP SG13G2 (outside CI)
+# -----------------------------------------------------------------------------
+# Each unit of each build runs the whole flow in its own folder, so
+# make -j N pnr lays out N units at once.
+PNR_DIR   ?= $(abspath $(BUILD_DIR))/pnr
+PNR_UNITS ?= interp recover reencoder ingest outcheck select word_buf ctrl
+PNR_RUNS   = $(foreach b,$(BUILDS),$(foreach u,$(PNR_UNITS),pnr-$(u)-$(b)))
+
+.PHONY: $(PNR_RUNS)
+
+pnr: $(PNR_RUNS)
+
+$(PNR_RUNS): pnr-%:
+	@unit=$$(echo $* | sed 's/-[0-9_]*$$//'); build=$$(echo $* | sed 's/.*-//'); \
+	mkdir -p $(PNR_DIR)/$* && \
+	$(MAKE) -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  RBL_BUILD=$$build RBL_UNIT=$$unit WORK_HOME=$(PNR_DIR)/$* NUM_CORES=$(NUM_CORES) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1; status=$$?; \
+	$(PYTHON) syn/pnr_report.py $$unit $$build $(PNR_DIR)/$* && exit $$status
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation of the synthesized RS(255,239) netlist (outside CI)
+# -----------------------------------------------------------------------------
+GLS_NETLIST ?= $(SYNTH_DIR)/255_239/results/ihp-sg13g2/rbl_lcc_255_239/base/1_2_yosys.v
+
+gls:
+	PYTHON=$(PYTHON) dv/gls/run.sh $(GLS_NETLIST) $(abspath $(BUILD_DIR))/gls
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,583 @@
+// =============================================================================
+// rbl_gls_tb.sv : gate-level testbench of the RS(255,239) netlist
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module rbl_gls_tb;
+
+  // ---------------------------------------------------------------------------
+  // Build and interface constants
+  // ---------------------------------------------------------------------------
+  localparam real CLOCK_HALF_NS = 6.25;
+
+  localparam int IN_DATA_W  = 40;
+  localparam int OUT_DATA_W = 16;
+  localparam int TAG_W      = 8;
+  localparam int ADDR_W     = 12;
+  localparam int DATA_W     = 32;
+
+  localparam int NSYM        = 16;
+  localparam int ETA_MAX     = 3;
+  localparam int FCR         = 0;
+  localparam int FIELD_POLY  = 'h11D;
+  localparam int WORD_PERIOD = 384;
+
+  localparam logic [ADDR_W-1:0] REG_ETA         = 12'h000;
+  localparam logic [ADDR_W-1:0] REG_NS          = 12'h004;
+  localparam logic [ADDR_W-1:0] REG_STATUS      = 12'h00C;
+  localparam logic [ADDR_W-1:0] REG_BUILD_CODE  = 12'h010;
+  localparam logic [ADDR_W-1:0] REG_BUILD_FIELD = 12'h014;
+  localparam logic [ADDR_W-1:0] REG_COUNT_BASE  = 12'h020;
+
+  localparam int COUNTER_COUNT = 6;
+  localparam int ITEM_MAX      = 16384;
+  localparam int BEAT_MAX      = 16384;
+  localparam int LINE_MAX      = 2048;
+
+  // ---------------------------------------------------------------------------
+  // Clock, cycle count and reset
+  // ---------------------------------------------------------------------------
+  logic        clk;
+  logic        rst_n;
+  int unsigned cycle;
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+    cycle = 0;
+    forever #(CLOCK_HALF_NS) clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Netlist
+  // ---------------------------------------------------------------------------
+  logic                  s_tvalid;
+  logic                  s_tready;
+  logic [IN_DATA_W-1:0]  s_tdata;
+  logic [TAG_W-1:0]      s_tuser;
+  logic                  s_tlast;
+  logic                  m_tvalid;
+  logic                  m_tready;
+  logic [OUT_DATA_W-1:0] m_tdata;
+  logic [TAG_W-1:0]      m_tuser;
+  logic                  m_tlast;
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [ADDR_W-1:0]     paddr;
+  logic [DATA_W-1:0]     pwdata;
+  logic [DATA_W/8-1:0]   pstrb;
+  logic [2:0]            pprot;
+  logic [DATA_W-1:0]     prdata;
+  logic                  pready;
+  logic                  pslverr;
+
+  rbl_lcc_255_239 u_dut (
+    .i_clk           (clk),
+    .i_rst_n         (rst_n),
+    .i_s_axis_tvalid (s_tvalid),
+    .o_s_axis_tready (s_tready),
+    .i_s_axis_tdata  (s_tdata),
+    .i_s_axis_tuser  (s_tuser),
+    .i_s_axis_tlast  (s_tlast),
+    .o_m_axis_tvalid (m_tvalid),
+    .i_m_axis_tready (m_tready),
+    .o_m_axis_tdata  (m_tdata),
+    .o_m_axis_tuser  (m_tuser),
+    .o_m_axis_tlast  (m_tlast),
+    .i_psel          (psel),
+    .i_penable       (penable),
+    .i_pwrite        (pwrite),
+    .i_paddr         (paddr),
+    .i_pwdata        (pwdata),
+    .i_pstrb         (pstrb),
+    .i_pprot         (pprot),
+    .o_prdata        (prdata),
+    .o_pready        (pready),
+    .o_pslverr       (pslverr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bus-functional models
+  // ---------------------------------------------------------------------------
+  rbl_gls_source #(
+    .DATA_W (IN_DATA_W),
+    .TAG_W  (TAG_W)
+  ) u_source (
+    .i_clk    (clk),
+    .o_tvalid (s_tvalid),
+    .i_tready (s_tready),
+    .o_tdata  (s_tdata),
+    .o_tuser  (s_tuser),
+    .o_tlast  (s_tlast)
+  );
+
+  rbl_gls_sink #(
+    .DATA_W (OUT_DATA_W),
+    .TAG_W  (TAG_W)
+  ) u_sink (
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .i_tvalid (m_tvalid),
+    .o_tready (m_tready),
+    .i_tdata  (m_tdata),
+    .i_tuser  (m_tuser),
+    .i_tlast  (m_tlast)
+  );
+
+  rbl_gls_apb #(
+    .ADDR_W (ADDR_W),
+    .DATA_W (DATA_W)
+  ) u_apb (
+    .i_clk     (clk),
+    .o_psel    (psel),
+    .o_penable (penable),
+    .o_pwrite  (pwrite),
+    .o_paddr   (paddr),
+    .o_pwdata  (pwdata),
+    .o_pstrb   (pstrb),
+    .o_pprot   (pprot),
+    .i_prdata  (prdata),
+    .i_pready  (pready),
+    .i_pslverr (pslverr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Knobs
+  // ---------------------------------------------------------------------------
+  string stim_path;
+  string exp_path;
+  int    seed         = 1;
+  int    reset_cycles = 16;
+  int    sink_pct     = 75;
+  int    src_gap_pct  = 10;
+  int    watchdog     = 4 * WORD_PERIOD;
+  int    max_cycles   = 100_000;
+  int    drain_cycles = WORD_PERIOD;
+
+  // ---------------------------------------------------------------------------
+  // Stimulus, expected beats and progress
+  // ---------------------------------------------------------------------------
+  // A stimulus item is a beat, or a setting when item_setting is set
+  logic                 item_setting [ITEM_MAX];
+  logic [IN_DATA_W-1:0] item_data    [ITEM_MAX];
+  logic [TAG_W-1:0]     item_user    [ITEM_MAX];
+  logic                 item_last    [ITEM_MAX];
+  int                   item_count = 0;
+
+  logic [OUT_DATA_W-1:0] exp_data [BEAT_MAX];
+  logic [TAG_W-1:0]      exp_user [BEAT_MAX];
+  logic                  exp_last [BEAT_MAX];
+  int                    exp_count  = 0;
+  int                    word_count = 0;
+  int unsigned           exp_counter [COUNTER_COUNT];
+  bit                    exp_counters_seen = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Passes, errors and the end of the run
+  // ---------------------------------------------------------------------------
+  // Pass 1 starts from the unknown state and tolerates unknown data bits,
+  // which it counts. Pass 2 follows a second reset and is bit-exact.
+  int unsigned errors       = 0;
+  int          pass         = 0;
+  bit          strict       = 1'b0;
+  int unsigned beats_seen   = 0;
+  int unsigned words_in     = 0;
+  int unsigned words_out    = 0;
+  int unsigned words_exact  = 0;
+  int unsigned word_wrong   = 0;
+  int unsigned word_unknown = 0;
+  int unsigned unknown_bits = 0;
+  int unsigned first_words  = 0;
+  int unsigned first_exact  = 0;
+  bit          finished     = 1'b0;
+
+  task automatic error(input string text);
+    errors++;
+    $display("ERROR cycle %0d: %0s", cycle, text);
+  endtask
+
+  task automatic finish_test();
+    int unsigned total;
+    if (finished) return;
+    finished = 1'b1;
+    total    = errors + u_sink.errors + u_apb.errors;
+    if (pass == 1) begin
+      first_words = words_out;
+      first_exact = words_exact;
+    end
+    $display("gls: pass 1 from X: %0d of %0d words out, %0d bit-exact, %0d unknown bits",
+             first_words, word_count, first_exact, unknown_bits);
+    $display("gls: pass 2 after reset: %0d of %0d words checked bit-exact, %0d beats",
+             pass == 2 ? words_exact : 0, word_count, pass == 2 ? beats_seen : 0);
+    $display("gls: %0d cycles, %0d errors", cycle, total);
+    if (total == 0 && pass == 2 && words_exact == word_count && first_words == word_count
+        && word_count > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "gate-level test failed");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus and expected files
+  // ---------------------------------------------------------------------------
+  task automatic load_stim(input string path, output bit ok);
+    int                    file;
+    int                    fields;
+    int                    eta;
+    int                    ns;
+    int                    last;
+    logic [IN_DATA_W-1:0]  data;
+    logic [TAG_W-1:0]      user;
+    logic [8*LINE_MAX-1:0] line;
+    logic [7:0]            head;
+
+    ok   = 1'b0;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      error($sformatf("cannot open stimulus file %0s", path));
+      return;
+    end
+    while ($fgets(line, file) != 0) begin
+      if (line[8*LINE_MAX-1-:8] != 8'd0) begin
+        error($sformatf("line longer than %0d characters in %0s", LINE_MAX - 1, path));
+        return;
+      end
+      head = first_char(line);
+      if (head == "#" || head == 0) continue;
+      if (item_count == ITEM_MAX) begin
+        error("stimulus file too long");
+        return;
+      end
+      if (head == "C") begin
+        fields = $sscanf(line, "C %d %d", eta, ns);
+        item_setting[item_count] = 1'b1;
+        item_data[item_count]    = IN_DATA_W'(eta * 256 + ns);
+        item_user[item_count]    = '0;
+        item_last[item_count]    = 1'b0;
+        if (fields != 2) error($sformatf("malformed stimulus line: %0s", line));
+      end else if (head == "B") begin
+        fields = $sscanf(line, "B %h %h %d", data, user, last);
+        item_setting[item_count] = 1'b0;
+        item_data[item_count]    = data;
+        item_user[item_count]    = user;
+        item_last[item_count]    = (last != 0);
+        if (fields != 3) error($sformatf("malformed stimulus line: %0s", line));
+      end else begin
+        error($sformatf("unknown stimulus line: %0s", line));
+      end
+      item_count++;
+    end
+    $fclose(file);
+    ok = (errors == 0);
+  endtask
+
+  task automatic load_expected(input string path, output bit ok);
+    int                    file;
+    int                    fields;
+    int                    last;
+    logic [OUT_DATA_W-1:0] data;
+    logic [TAG_W-1:0]      user;
+    logic [8*LINE_MAX-1:0] line;
+    logic [7:0]            head;
+
+    ok   = 1'b0;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      error($sformatf("cannot open expected file %0s", path));
+      return;
+    end
+    while ($fgets(line, file) != 0) begin
+      if (line[8*LINE_MAX-1-:8] != 8'd0) begin
+        error($sformatf("line longer than %0d characters in %0s", LINE_MAX - 1, path));
+        return;
+      end
+      head = first_char(line);
+      if (head == "#" || head == 0) continue;
+      if (head == "W") begin
+        word_count++;
+      end else if (head == "O") begin
+        if (exp_count == BEAT_MAX) begin
+          error("expected file too long");
+          return;
+        end
+        fields = $sscanf(line, "O %h %h %d", data, user, last);
+        exp_data[exp_count] = data;
+        exp_user[exp_count] = user;
+        exp_last[exp_count] = (last != 0);
+        exp_count++;
+        if (fields != 3) error($sformatf("malformed expected line: %0s", line));
+      end else if (head == "K") begin
+        fields = $sscanf(line, "K %d %d %d %d %d %d", exp_counter[0], exp_counter[1],
+                         exp_counter[2], exp_counter[3], exp_counter[4], exp_counter[5]);
+        exp_counters_seen = 1'b1;
+        if (fields != COUNTER_COUNT) error($sformatf("malformed expected line: %0s", line));
+      end else begin
+        error($sformatf("unknown expected line: %0s", line));
+      end
+    end
+    $fclose(file);
+    if (!exp_counters_seen) error("expected file holds no counter line");
+    if (word_count == 0) error("expected file holds no words");
+    ok = (errors == 0);
+  endtask
+
+  // $fgets fills the vector from the right, so the first character is the
+  // highest nonzero byte.
+  function automatic logic [7:0] first_char(input logic [8*LINE_MAX-1:0] line);
+    first_char = 8'd0;
+    for (int index = LINE_MAX - 1; index >= 0; index--) begin
+      if (line[8*index+:8] != 8'd0) begin
+        first_char = line[8*index+:8];
+        break;
+      end
+    end
+    if (first_char == "\n") first_char = 8'd0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Unknown control outputs
+  // ---------------------------------------------------------------------------
+  // Checked at every falling edge from the first cycle with i_rst_n high to
+  // the end of the run. The first unknown value ends the test.
+  bit          control_armed = 1'b0;
+  int unsigned reset_edges   = 0;
+
+  function automatic bit unknown(input logic value);
+    unknown = (value !== 1'b0 && value !== 1'b1);
+  endfunction
+
+  always @(posedge clk) if (rst_n === 1'b0) reset_edges <= reset_edges + 1;
+
+  always @(negedge clk) begin
+    if (control_armed && !finished) begin
+      if (unknown(s_tready) || unknown(m_tvalid) || unknown(m_tlast) || unknown(pready)
+          || unknown(pslverr)) begin
+        error($sformatf("unknown control output: tready %b tvalid %b tlast %b pready %b pslverr %b",
+                        s_tready, m_tvalid, m_tlast, pready, pslverr));
+        finish_test();
+      end
+    end
+
+    // no transfer offered in reset once a reset edge has been seen
+    if (rst_n === 1'b0 && reset_edges > 0) begin
+      if (s_tready !== 1'b0) error($sformatf("o_s_axis_tready is %b in reset", s_tready));
+      if (m_tvalid !== 1'b0) error($sformatf("o_m_axis_tvalid is %b in reset", m_tvalid));
+      if (pready !== 1'b0) error($sformatf("o_pready is %b in reset", pready));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output check
+  // ---------------------------------------------------------------------------
+  // Counts the bits of actual that differ from expected, and those that are
+  // unknown. An unknown bit is wrong in pass 2.
+  task automatic compare_bits(input logic [DATA_W-1:0] actual,
+                              input logic [DATA_W-1:0] expected, output int wrong,
+                              output int unknown_count);
+    wrong         = 0;
+    unknown_count = 0;
+    for (int bit_index = 0; bit_index < DATA_W; bit_index++) begin
+      if (unknown(actual[bit_index])) unknown_count++;
+      else if (actual[bit_index] !== expected[bit_index]) wrong++;
+    end
+    if (strict) begin
+      wrong         = wrong + unknown_count;
+      unknown_count = 0;
+    end
+  endtask
+
+  always @(negedge clk) begin
+    int wrong;
+    int unknown_count;
+    if (rst_n === 1'b1 && m_tvalid === 1'b1 && m_tready === 1'b1 && !finished) begin
+      if (beats_seen >= exp_count) begin
+        error($sformatf("extra output beat %h/%h/%b", m_tdata, m_tuser, m_tlast));
+      end else begin
+        compare_bits(DATA_W'({m_tdata, m_tuser}),
+                     DATA_W'({exp_data[beats_seen], exp_user[beats_seen]}), wrong, unknown_count);
+        if (m_tlast !== exp_last[beats_seen]) wrong++;
+        if (wrong > 0)
+          error($sformatf("word %0d beat %0d is %h/%h/%b, expected %h/%h/%b", words_out,
+                          beats_seen, m_tdata, m_tuser, m_tlast, exp_data[beats_seen],
+                          exp_user[beats_seen], exp_last[beats_seen]));
+        word_wrong   += wrong;
+        word_unknown += unknown_count;
+        unknown_bits += unknown_count;
+        if (exp_last[beats_seen]) begin
+          if (word_unknown > 0)
+            $display("gls: pass %0d word %0d has %0d unknown data bits", pass, words_out,
+                     word_unknown);
+          if (word_wrong == 0 && word_unknown == 0) words_exact++;
+          words_out++;
+          word_wrong   = 0;
+          word_unknown = 0;
+        end
+      end
+      beats_seen++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  int unsigned last_progress = 0;
+
+  always @(negedge clk) begin
+    if (!finished) begin
+      if (rst_n !== 1'b1 || (s_tvalid && s_tready === 1'b1) || (m_tvalid === 1'b1 && m_tready)
+          || (psel && penable)) begin
+        last_progress = cycle;
+      end else if (cycle - last_progress > watchdog) begin
+        error($sformatf("watchdog: no transfer for %0d cycles, %0d of %0d words out", watchdog,
+                        words_out, word_count));
+        finish_test();
+      end
+      if (cycle > max_cycles) begin
+        error($sformatf("watchdog: run longer than %0d cycles, %0d of %0d words out", max_cycles,
+                        words_out, word_count));
+        finish_test();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register access
+  // ---------------------------------------------------------------------------
+  task automatic reg_expect(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] value,
+                            input string name);
+    logic [DATA_W-1:0] data;
+    logic              failed;
+    int                wrong;
+    int                unknown_count;
+    u_apb.read(addr, data, failed);
+    compare_bits(data, value, wrong, unknown_count);
+    unknown_bits += unknown_count;
+    if (unknown_count > 0)
+      $display("gls: pass %0d %0s at %h has %0d unknown bits", pass, name, addr, unknown_count);
+    if (failed !== 1'b0 || wrong > 0)
+      error($sformatf("%0s: read %h gave %h error %b, expected %h", name, addr, data, failed,
+                      value));
+  endtask
+
+  task automatic reg_write(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] value,
+                           input string name);
+    logic failed;
+    u_apb.write(addr, value, failed);
+    if (failed !== 1'b0) error($sformatf("%0s: write %h = %h gave error %b", name, addr, value, failed));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  // A beat and an ETA write are offered throughout reset and must not be
+  // taken. Both are withdrawn at the drive point in which i_rst_n rises, so the
+  // next access has its access phase in the first cycle out of reset.
+  task automatic apply_reset(input int cycles);
+    rst_n       = 1'b0;
+    reset_edges = 0;
+    u_source.offer({IN_DATA_W{1'b1}}, '1, 1'b0);
+    u_apb.hold_write(REG_ETA, 32'h0);
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+    end
+    u_source.idle(0);
+    u_apb.release_bus();
+    rst_n         = 1'b1;
+    control_armed = 1'b1;
+  endtask
+
+  task automatic check_identity(input string when);
+    strict = 1'b1;
+    reg_expect(REG_STATUS, 32'h1, {"STATUS ", when});
+    reg_expect(REG_ETA, 32'(ETA_MAX), {"ETA ", when});
+    reg_expect(REG_NS, 32'd255, {"NS ", when});
+    reg_expect(REG_BUILD_CODE, 32'(NSYM) | (32'(ETA_MAX) << 8) | (32'(FCR) << 16), "BUILD_CODE");
+    reg_expect(REG_BUILD_FIELD, 32'(FIELD_POLY), "BUILD_FIELD");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One pass of the stimulus
+  // ---------------------------------------------------------------------------
+  // Settings are written between frames
+  task automatic run_pass(input int number);
+    int setting;
+    pass        = number;
+    strict      = (number == 2);
+    beats_seen  = 0;
+    words_in    = 0;
+    words_out   = 0;
+    words_exact = 0;
+
+    for (int index = 0; index < item_count; index++) begin
+      if (item_setting[index]) begin
+        setting = int'(item_data[index]);
+        reg_write(REG_ETA, 32'(setting / 256), "ETA from stimulus");
+        reg_write(REG_NS, 32'(setting % 256), "NS from stimulus");
+      end else begin
+        u_source.send(item_data[index], item_user[index], item_last[index]);
+        if (item_last[index]) words_in++;
+      end
+    end
+    if (words_in != word_count)
+      error($sformatf("stimulus holds %0d frames, expected file %0d words", words_in, word_count));
+
+    wait (beats_seen >= exp_count);
+    repeat (drain_cycles) @(posedge clk);
+    #1;
+
+    for (int index = 0; index < COUNTER_COUNT; index++)
+      reg_expect(REG_COUNT_BASE + ADDR_W'(4 * index), 32'(exp_counter[index]), "counter");
+    reg_expect(REG_STATUS, 32'h1, "STATUS at the end");
+    $display("gls: pass %0d ends in cycle %0d, %0d of %0d words bit-exact", number, cycle,
+             words_exact, word_count);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    bit ok;
+
+    if (!$value$plusargs("stim=%s", stim_path)) error("no +stim= given");
+    if (!$value$plusargs("exp=%s", exp_path)) error("no +exp= given");
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    void'($value$plusargs("sink_pct=%d", sink_pct));
+    void'($value$plusargs("src_gap_pct=%d", src_gap_pct));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    if (errors > 0) finish_test();
+    load_stim(stim_path, ok);
+    if (ok) load_expected(exp_path, ok);
+    if (!ok) finish_test();
+    $display("gls: %0d words, %0d stimulus items, %0d expected beats, reset %0d cycles, sink %0d%%",
+             word_count, item_count, exp_count, reset_cycles, sink_pct);
+
+    u_source.seed    = seed;
+    u_source.gap_pct = src_gap_pct;
+    u_sink.set_ready(sink_pct, seed + 1);
+
+    // reset from the unknown initial state
+    @(posedge clk);
+    #1;
+    apply_reset(reset_cycles);
+    check_identity("after reset from X");
+    run_pass(1);
+    first_words = words_out;
+    first_exact = words_exact;
+
+    apply_reset(reset_cycles);
+    check_identity("after the second reset");
+    run_pass(2);
+    finish_test();
+  end
+
+endmodule
