@@ -96,13 +96,13 @@ tready rises for the next first beat in cycle max(L + 6, K + 3, D + 1) exactly,
 where D is the cycle of the accepted tlast beat that ends a run of dropped
 beats (D = K when there is none).
 
-The block expects each LLR at two steps per natural LLR unit, rounded to the
-nearest step and saturated to -16 .. 15, so the 5-bit range covers natural
-magnitudes up to about 7.5. For BPSK over AWGN, with bit 0 sent as +1 at
-amplitude A, the natural LLR of a received sample y is 2Ay/sigma^2, which is
-4 (Es/N0) y for unit amplitude. The demodulator therefore multiplies y by
-4A/sigma^2, with A and sigma^2 taken from its own amplitude and noise
-estimates, and then rounds and saturates. Other scalings are decoded by the
+The block expects each LLR at 2.5 steps per natural LLR unit, rounded to the
+nearest step and saturated to -16 .. 15, so one step is 0.4 natural units and
+the 5-bit range covers natural magnitudes up to about 6. For BPSK over AWGN,
+with bit 0 sent as +1 at amplitude A, the natural LLR of a received sample y
+is 2Ay/sigma^2, which is 4 (Es/N0) y for unit amplitude. The demodulator
+therefore multiplies y by 5A/sigma^2, with A and sigma^2 taken from its own
+amplitude and noise estimates, and then rounds and saturates. Other scalings are decoded by the
 same rules at a higher frame error rate.
 
 3. Output stream

@@ -82,14 +82,15 @@ magnitude over its eight lanes, and its least reliable bit (LRB) is the lowest
 lane index with that magnitude. The flipped symbol is the hard symbol with its
 LRB inverted, and delta_e = 2^LRB is the field element that does it.
 
-The LLRs are expected at two steps per natural LLR unit (2y/sigma^2 for BPSK
+The LLRs are expected at 2.5 steps per natural LLR unit (2y/sigma^2 for BPSK
 over AWGN), rounded and saturated to the 5-bit range. The demodulator sets
 this scaling from its noise estimate, as given in "Rabaul-LCC Interface",
 section 2. Because the reliability is the smallest of eight magnitudes, the
 symbols that form R-bar and the flip candidates lie far below saturation,
 and a finer step orders them better than a wider range would. Of the scalings
-from 0.25 to 2 steps per unit, 2 gave the fewest fixed-point frame failures
-at the 1% floating-point SNR summed over both builds (``make scale``).
+from 0.25 to 4 steps per unit, 2.5 gave the fewest fixed-point frame failures
+at the 1% floating-point SNR summed over both builds (``make scale``), and
+the failures rise again at 3 and 4.
 
 3. Algorithm
 ============

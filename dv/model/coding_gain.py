@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# coding_gain.py : correction rate, fixed-point loss and SNR sweep
+# coding_gain.py : correction rate, fixed-point loss, SNR and LLR sweeps
 # =============================================================================
 
 import argparse
@@ -12,8 +12,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from decoder import BUILDS, Code, decode, soft_fixed, soft_float  # noqa: E402
-from words import awgn_llr, quantize_llr  # noqa: E402
+from decoder import BUILDS, LLR_MAX, LLR_MIN, Code, decode, soft_fixed, soft_float  # noqa: E402
+from words import LLR_SCALE, awgn_llr, quantize_llr  # noqa: E402
 
 # -----------------------------------------------------------------------------
 # Fixed settings
@@ -28,6 +28,13 @@ COMPARE_FRAMES    = 5000
 COMPARE_MARGIN    = 0.10
 SWEEP_FRAMES      = 4000
 SWEEP_TARGET_FER  = 0.01
+SCALE_SEED        = 5381
+SCALE_FRAMES      = 20000
+
+# Candidate LLR scalings (quantizer steps per natural LLR unit) of `make scale`.
+# The grid reaches past 2.0 because the fewest failures first fell on that
+# edge, and a minimum on the edge of the grid is not a minimum.
+SCALE_GRID = (0.25, 0.375, 0.5, 0.625, 0.75, 1.0, 1.5, 2.0, 2.5, 3.0, 4.0)
 
 # Eb/N0 in dB at which the floating-point model fails about one frame in a
 # hundred at ETA_MAX and N_s = 255, found by `make sweep`
@@ -127,7 +134,7 @@ def check_compare(build, frames_total=COMPARE_FRAMES, seed=COMPARE_SEED):
     eta = code.eta_max
     rng = np.random.default_rng(seed)
     snr = snr_or_fail(build)
-    fixed_fail = float_fail = disagree = 0
+    fixed_fail = float_fail = fixed_only = float_only = 0
     start = time.time()
 
     for first in range(0, frames_total, BATCH):
@@ -139,16 +146,69 @@ def check_compare(build, frames_total=COMPARE_FRAMES, seed=COMPARE_SEED):
         float_bad = ~np.all(floating.output_tx() == codewords, axis=1)
         fixed_fail += int(fixed_bad.sum())
         float_fail += int(float_bad.sum())
-        disagree += int((fixed_bad != float_bad).sum())
+        fixed_only += int((fixed_bad & ~float_bad).sum())
+        float_only += int((float_bad & ~fixed_bad).sum())
 
     limit = COMPARE_MARGIN * float_fail
     passed = float_fail > 0 and abs(fixed_fail - float_fail) <= limit
     print(f"{build} fixed point: {frames_total} frames at Eb/N0 {snr:.2f} dB, "
           f"floating {float_fail} failures (FER {float_fail / frames_total:.4f}), "
           f"fixed {fixed_fail} failures (FER {fixed_fail / frames_total:.4f}), "
-          f"{disagree} frames disagree, allowed difference {limit:.1f}, "
+          f"{fixed_only + float_only} frames disagree ({fixed_only} fail fixed only, "
+          f"{float_only} floating only), allowed difference {limit:.1f}, "
           f"{time.time() - start:.1f} s: {'pass' if passed else 'FAIL'}")
     return passed
+
+
+# =============================================================================
+# LLR scaling sweep
+# =============================================================================
+def quantize_at(llr, scale):
+    """quantize_llr of words.py with the scale as an argument."""
+    return np.clip(np.floor(np.asarray(llr) * scale + 0.5), LLR_MIN, LLR_MAX).astype(np.int64)
+
+
+def scale_pick(failures):
+    """Fewest fixed-point failures, ties to the larger scale."""
+    return min(failures, key=lambda scale: (failures[scale], -scale))
+
+
+def scale_sweep(build, frames_total=SCALE_FRAMES, grid=SCALE_GRID):
+    code = Code(build)
+    eta = code.eta_max
+    rng = np.random.default_rng(SCALE_SEED)
+    snr = snr_or_fail(build)
+    float_fail = 0
+    fixed_fail = dict.fromkeys(grid, 0)
+    fixed_only = dict.fromkeys(grid, 0)
+    float_only = dict.fromkeys(grid, 0)
+    failed = {scale: [] for scale in grid}
+    start = time.time()
+
+    # Every candidate decodes the same noise, so the counts compare in pairs.
+    for first in range(0, frames_total, BATCH):
+        frames = min(BATCH, frames_total - first)
+        codewords, llr = draw_frames(code, rng, frames, snr)
+        floating = decode(code, *soft_float(llr), 255, eta)
+        float_bad = ~np.all(floating.output_tx() == codewords, axis=1)
+        float_fail += int(float_bad.sum())
+        for scale in grid:
+            fixed = decode(code, *soft_fixed(quantize_at(llr, scale)), 255, eta)
+            fixed_bad = ~np.all(fixed.output_tx() == codewords, axis=1)
+            failed[scale].append(fixed_bad)
+            fixed_fail[scale] += int(fixed_bad.sum())
+            fixed_only[scale] += int((fixed_bad & ~float_bad).sum())
+            float_only[scale] += int((float_bad & ~fixed_bad).sum())
+
+    print(f"{build} scale sweep: {frames_total} frames at Eb/N0 {snr:.2f} dB, seed {SCALE_SEED}, "
+          f"floating {float_fail} failures (FER {float_fail / frames_total:.5f}), "
+          f"{time.time() - start:.1f} s")
+    for scale in grid:
+        print(f"{build} scale {scale:<5} fixed {fixed_fail[scale]:5d} failures "
+              f"(FER {fixed_fail[scale] / frames_total:.5f}), "
+              f"fixed only {fixed_only[scale]}, floating only {float_only[scale]}")
+    print(f"{build} fewest failures at scale {scale_pick(fixed_fail)}")
+    return {scale: np.concatenate(frames) for scale, frames in failed.items()}
 
 
 # =============================================================================
@@ -183,7 +243,7 @@ def sweep(build, frames_per_point=SWEEP_FRAMES, low=4.0, high=8.0, step=0.25):
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Coding-gain checks of the model.")
-    parser.add_argument("mode", choices=["check", "correction", "compare", "sweep"])
+    parser.add_argument("mode", choices=["check", "correction", "compare", "sweep", "scale"])
     parser.add_argument("--build", choices=sorted(BUILDS), action="append")
     parser.add_argument("--seed", type=int, default=COMPARE_SEED, help="seed of a compare run")
     parser.add_argument("--frames", type=int, default=COMPARE_FRAMES, help="frames of a compare run")
@@ -195,6 +255,23 @@ def main(argv=None):
         for build, snr in found.items():
             print(f'SNR_1PCT_DB["{build}"] = {snr}')
         return 0 if all(snr is not None for snr in found.values()) else 1
+
+    if args.mode == "scale":
+        swept = {build: scale_sweep(build) for build in builds}
+        total = {scale: sum(int(failed[scale].sum()) for failed in swept.values())
+                 for scale in SCALE_GRID}
+        pick = scale_pick(total)
+        print("failures over the builds swept: "
+              + ", ".join(f"{scale} {count}" for scale, count in total.items()))
+        for build, failed in swept.items():
+            for scale in SCALE_GRID:
+                here = int((failed[scale] & ~failed[pick]).sum())
+                there = int((failed[pick] & ~failed[scale]).sum())
+                print(f"{build} scale {scale:<5} against {pick}: {here} fail at {scale} only, "
+                      f"{there} at {pick} only")
+        print(f"scale pick {pick}, committed LLR_SCALE {LLR_SCALE}: "
+              f"{'follows the sweep' if pick == LLR_SCALE else 'DIFFERS from the sweep'}")
+        return 0 if pick == LLR_SCALE else 1
 
     passed = True
     for build in builds:

@@ -10,8 +10,10 @@ import reedsolo
 from decoder import LLR_LANES, LLR_MAX, LLR_MIN, REL_MAX, decode_llr
 from field import ORDER
 
-# Quantized LLR steps per unit of the channel LLR 2y/sigma^2
-LLR_SCALE = 2.0
+# Quantized LLR steps per unit of the channel LLR 2y/sigma^2. `make scale`
+# picks it from SCALE_GRID as the fewest fixed-point frame failures at
+# SNR_1PCT_DB, summed over both builds, ties going to the larger scale.
+LLR_SCALE = 2.5
 
 LANES = np.arange(LLR_LANES)
 
