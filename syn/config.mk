@@ -91,4 +91,7 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 endif
 
+export PRE_CTS_TCL          = $(RBL_ROOT)/syn/repair_limits.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(RBL_ROOT)/syn/repair_limits.tcl
+
 export USE_FILL = 1
