@@ -79,6 +79,7 @@ needed for `make synth` and for the RAM wrapper check, which compares
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make gain` | coding-gain checks of the model alone |
 | `make sweep` | the SNR sweep that found the committed Eb/N0 constants (outside CI) |
+| `make scale` | the sweep that chose the LLR scaling of the model's quantizer (outside CI) |
 | `make synth` | OpenROAD-flow-scripts synthesis of both builds and setup slack (outside CI) |
 
 CI runs `.ci/run`, which installs the Python packages and calls
@@ -97,7 +98,7 @@ come from simulation and do not depend on the machine.
 | Interpolation and selection, error-free word at ETA_MAX | 286 cycles | 806 cycles | 340 / 960 | `make test` (`*_clean_eta_max`) |
 | Re-encoder, every word | 108 cycles | 332 cycles | 200 / 500 | specification section 5 |
 | Words with some vector at most t errors that are corrected (10,000 model words) | 100% | 100% | 99% | `make test` (`gain_correction_*`) |
-| Fixed-point / floating-point frame failures, 5,000 frames at 1% floating FER | 41 / 36 | 68 / 64 | within 10% | `make test` (`gain_fixed_point_*`) |
+| Fixed-point / floating-point frame failures, 5,000 frames at 1% floating FER, 2.5 LLR steps per natural unit | 40 / 36 | 69 / 64 | within 10% | `make test` (`gain_fixed_point_*`) |
 | Line and branch coverage of `rtl/` (87 points excluded with reasons, 98.7% without) | 100%, 100% | | 90% | `make coverage` |
 | Cover points of the test plan hit | 18 of 18 | 18 of 18 | all | `make coverage` |
 | Mutants killed | 29 of 30, one proved equivalent by eqy | | | `make mutants` |
@@ -112,13 +113,39 @@ figure. The worst path runs from i_m_axis_tready through the status beat into
 the 32-bit counters. Place
 and route (`make pnr`) is not part of this release and has not been run.
 
+The block expects its LLRs at 2.5 steps per natural LLR unit. `make scale`
+chose this scaling from the candidates below by the fewest fixed-point frame
+failures summed over both builds, which are 455 at 2.5, 458 at 3.0 and 474 at
+2.0. It decodes 20,000 frames per build from seed 5381 at the 1% floating-point
+Eb/N0 (6.35 dB and 5.70 dB) with every candidate, and the floating-point model
+fails 0.895% and 1.380% of the same frames. The first sweep ended at 2.0 and
+had its fewest failures there, on the edge of the grid, so the grid was
+extended by 2.5, 3.0 and 4.0 and the sweep was run again. The fixed-point
+frame error rates of that second run are given in the table below.
+
+| LLR steps per natural unit | RS(255,239) | RS(255,223) |
+|---|---|---|
+| 0.25 | 12.580% | 34.320% |
+| 0.375 | 3.425% | 8.150% |
+| 0.5 | 1.965% | 3.830% |
+| 0.625 | 1.495% | 2.565% |
+| 0.75 | 1.250% | 2.000% |
+| 1.0 | 1.060% | 1.575% |
+| 1.5 | 0.990% | 1.430% |
+| 2.0 | 0.925% | 1.445% |
+| 2.5 | 0.905% | 1.370% |
+| 3.0 | 0.920% | 1.370% |
+| 4.0 | 0.940% | 1.460% |
+
 ## Known issues
 
-- The fixed-point model fails 41 of 5,000 RS(255,239) frames at 6.35 dB
-  against 36 for the floating-point model. The target allows a difference of
-  3.6 frames. Both variants decode the same noise realizations from seed
-  4421, and 17 frames disagree. The check stays in `make test` as a known
-  failure (`dv/tests/known_failures.txt`).
+- The fixed-point model fails 40 of 5,000 RS(255,239) frames at 6.35 dB
+  against 36 for the floating-point model, at the expected scaling of 2.5 LLR
+  steps per natural unit. The target allows a difference of 3.6 frames. Both
+  variants decode the same noise realizations from seed 4421, and 14 frames
+  disagree (9 fail in the fixed-point model only, 5 in the floating-point
+  model only). The check stays in `make test` as a known failure
+  (`dv/tests/known_failures.txt`).
 - Place and route (`make pnr`) and the gate-level simulation of the
   synthesized netlist in Icarus have not been run. The synthesized netlist is
   80,000 to 117,000 cells, so layout would run unit by unit or at reduced
