@@ -217,8 +217,14 @@ runs twice. Pass 1 starts right after this reset. Pass 2 follows a second
 reset of 16 cycles with the block idle and must be bit-exact. In pass 1 an
 unknown bit of tdata, tuser or a counter is counted and printed rather than
 failed, because the zero-delay gate models cannot resolve some logic that
-masks a register without reset, and a known bit that differs still fails. The
-checks are listed below.
+masks a register without reset, and a known bit that differs still fails.
+Every unknown bit of pass 1 was traced to ``syndrome_r`` of rbl_outcheck,
+whose old value the RTL discards at the first symbol of a word. The netlist
+keeps old syndrome bits on both sides of that choice, so an unknown start
+value survives into the verdict of word 0 and the beats it selects. With the
+D pins of these flip-flops forced to 0, to 1 or to a mixed pattern during the
+first reset, pass 1 was bit-exact in each of three runs made outside ``make
+gls``. The checks are listed below.
 
 ============================  =========================================================
 Check                         Rule
