@@ -21,13 +21,17 @@ set unit_input_min  0.0
 set unit_output_max [expr {$clock_period / 2.0}]
 set unit_output_min 0.0
 
-# Boundary nets whose sender takes less than half the period, with the share
-# it takes. The receiver gets the rest, which leaves room for the one path
-# that continues through a unit to another (i_out_slot_free to
-# o_recover_start in rbl_ctrl).
-set short_sender_ports {
+# Boundary nets whose sender does not take half the period, with the share it
+# takes. The receiver gets the rest. The configuration registers and the
+# output slot flag leave flops or a short decode, which leaves room for the
+# one path that continues through a unit to another (i_out_slot_free to
+# o_recover_start in rbl_ctrl). The word buffer's read data leaves the SRAM
+# macro about 5 ns after the clock at the slow corner and is registered as
+# soon as it reaches rbl_recover.
+set sender_shares {
   {o_cfg_eta* o_cfg_n_s* i_cfg_eta* i_cfg_n_s*} 2.5
   {o_slot_free i_out_slot_free}             3.0
+  {o_recover_rdata* i_ram_rdata*}           9.0
 }
 
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
@@ -78,7 +82,7 @@ if {[llength $unit_outputs] > 0} {
   set_output_delay -clock core_clock -reference_pin [get_pins $unit_reference] -min $unit_output_min $unit_outputs
 }
 
-foreach {ports share} $short_sender_ports {
+foreach {ports share} $sender_shares {
   foreach port [get_ports -quiet $ports] {
     if {[get_property $port direction] eq "input"} {
       set_input_delay -clock core_clock -reference_pin [get_pins $unit_reference] -max $share $port
