@@ -269,6 +269,8 @@ Wall time of the simulation    60 to 110 s, plus about 10 s to compile
 8. Not covered
 ==============
 
-Place and route has not been run. The gate-level simulation runs the
-synthesized netlist with zero delays, without the layout or its timing. Toggle
-and expression coverage are not part of the coverage target.
+Layout runs unit by unit (``make pnr``), and its state is given in the
+README. The gate-level simulation runs the synthesized netlist with zero
+delays, without the layout or its timing, and no routed netlist is
+simulated. Toggle and expression coverage are not part of the coverage
+target.

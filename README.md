@@ -50,6 +50,11 @@ flipped positions and the shortened length and hold the counters.
 - Shortened lengths N_s from NSYM+1 to 255, with pads that never enter the
   unreliable set, and ETA from 0 to ETA_MAX, both sampled per frame.
 - Length errors (early and late tlast) are completed or dropped and flagged.
+- o_s_axis_tready comes from a register, gated only by reset, and never
+  depends on the beat on the port. The output stream is driven from its
+  skid buffer registers.
+- LLRs are expected at 2.5 quantizer steps per natural LLR unit
+  (`doc/interface.rst`, section 2).
 - Syndrome check of every output word with fallback to the hard decisions.
 - Wrapping 32-bit counters with a one-cycle snapshot.
 - One clock, one synchronous active-low reset, SRAM macros behind
@@ -66,8 +71,8 @@ registers in `doc/interface.rst`, the design review in
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
 Icarus Verilog and Python 3 with numpy, galois, reedsolo and pytest. The
 OpenROAD flow scripts with the IHP SG13G2 PDK (`FLOW_HOME`, `PDK_ROOT`) are
-needed for `make synth` and for the RAM wrapper check, which compares
-`rbl_ram_sp` with the macro's own Verilog model.
+needed for `make synth`, `make pnr`, `make gls` and for the RAM wrapper
+check, which compares `rbl_ram_sp` with the macro's own Verilog model.
 
 | Target | What it runs |
 |---|---|
@@ -80,7 +85,9 @@ needed for `make synth` and for the RAM wrapper check, which compares
 | `make gain` | coding-gain checks of the model alone |
 | `make sweep` | the SNR sweep that found the committed Eb/N0 constants (outside CI) |
 | `make scale` | the sweep that chose the LLR scaling of the model's quantizer (outside CI) |
-| `make synth` | OpenROAD-flow-scripts synthesis of both builds and setup slack (outside CI) |
+| `make synth` | OpenROAD-flow-scripts synthesis of both builds, setup slack, and a failing check for any path from the input stream's payload to its tready or from the output stream's tready to its outputs (outside CI) |
+| `make pnr` | layout of every unit of both builds, unit by unit, with `syn/pnr_report.py` checking each run; `make -j N pnr` runs N units at once, `make pnr-UNIT-BUILD` one (outside CI) |
+| `make gls` | the synthesized RS(255,239) netlist in Icarus from an unknown start, on the case `lcc_255_239_gls` (outside CI, after `make synth`) |
 
 CI runs `.ci/run`, which installs the Python packages and calls
 `make lint`, `make elab`, `make formal`, `make coverage`, `make mutants` and
@@ -94,24 +101,31 @@ come from simulation and do not depend on the machine.
 | Figure | RS(255,239) | RS(255,223) | Target | Measured by |
 |---|---|---|---|---|
 | Output period, input always valid, random sink ready 75% / 40% | 360 cycles | 961 cycles | 384 / 1,024 | `make test` (`*_throughput`, `*_rate_interp`) |
-| Largest last-in to last-out latency over the rated cases | about 1,040 cycles | about 2,260 cycles | 1,536 / 4,096 | `make test` |
+| Largest last-in to last-out latency, every case but `*_sink_toggle` | 1,461 cycles | 3,045 cycles | 1,536 / 4,096 | `make test` (`*_early_full`) |
 | Interpolation and selection, error-free word at ETA_MAX | 286 cycles | 806 cycles | 340 / 960 | `make test` (`*_clean_eta_max`) |
-| Re-encoder, every word | 108 cycles | 332 cycles | 200 / 500 | specification section 5 |
+| Re-encoder, every word | 108 cycles | 332 cycles | 200 / 500 | `make test` (assertion `a_latency` of `rbl_reencoder` on every word of every case) |
 | Words with some vector at most t errors that are corrected (10,000 model words) | 100% | 100% | 99% | `make test` (`gain_correction_*`) |
 | Fixed-point / floating-point frame failures, 5,000 frames at 1% floating FER, 2.5 LLR steps per natural unit | 40 / 36 | 69 / 64 | within 10% | `make test` (`gain_fixed_point_*`) |
-| Line and branch coverage of `rtl/` (87 points excluded with reasons, 98.7% without) | 100%, 100% | | 90% | `make coverage` |
+| Line and branch coverage of `rtl/` (91 points excluded with reasons, 98.8% without) | 100%, 100% | | 90% | `make coverage` |
 | Cover points of the test plan hit | 18 of 18 | 18 of 18 | all | `make coverage` |
-| Mutants killed | 29 of 30, one proved equivalent by eqy | | | `make mutants` |
+| Mutants killed (deliberate test bugs applied to a copy) | 29 of 30, one proved equivalent by eqy | | | `make mutants` |
 | Slot scheduler proofs (ordering, ownership, nothing lost, every word freed within 28 cycles under the stated environment) | unbounded, pass | | | `make formal` |
-| Standard cells after synthesis | 76,841 | 110,395 | | `make synth` |
-| Area after synthesis, SRAM macros included | 1.10 mm2 | 1.53 mm2 | | `make synth` |
-| Worst setup slack at the slow corner, before placement | +3.15 ns | +3.10 ns | >= 0 at 80 MHz | `make synth` |
+| Standard cells after synthesis | 77,107 | 110,313 | | `make synth` |
+| Area after synthesis, SRAM macros included | 1.12 mm2 | 1.53 mm2 | | `make synth` |
+| Worst setup slack at the slow corner, before placement | +3.75 ns | +3.05 ns | >= 0 at 80 MHz | `make synth` |
+| Paths from the input stream's payload to its tready, from the output stream's tready to its outputs | none | none | none | `make synth` |
+| Gate-level run of the synthesized netlist from X, case `lcc_255_239_gls` (5 words, 6,163 cycles) | pass | | bit-exact, control outputs known | `make gls` |
 
-The synthesis slack is taken on the netlist before placement, with no wire
-parasitics and with the reset paths into registers excluded, so it is an early
-figure. The worst path runs from i_m_axis_tready through the status beat into
-the 32-bit counters. Place
-and route (`make pnr`) is not part of this release and has not been run.
+The cases `*_sink_toggle` hold the sink ready on every other cycle, below
+the rated 75% of RS(255,239), and their latency (2,305 and 2,604 cycles) is
+not checked against the bound. The synthesis slack is taken on the netlist
+before placement, with no wire parasitics and with the reset paths into
+registers excluded, so it is an early figure. In the gate-level run, word 0 of the first pass after the start
+from X holds 137 unknown data bits, and 6 counter bits are unknown. They come
+from X-pessimism of the cell models around the syndrome registers of
+`rbl_outcheck`, whose start value the RTL discards. The run therefore
+repeats the case after a second reset and requires that pass to be
+bit-exact (`doc/verification.rst`, section 7).
 
 The block expects its LLRs at 2.5 steps per natural LLR unit. `make scale`
 chose this scaling from the candidates below by the fewest fixed-point frame
@@ -137,6 +151,52 @@ frame error rates of that second run are given in the table below.
 | 3.0 | 0.920% | 1.370% |
 | 4.0 | 0.940% | 1.460% |
 
+## Layout
+
+The whole block is 77,000 and 110,000 cells after synthesis, above the
+40,000 up to which a block is laid out whole, so `make pnr` lays out every
+unit that `rbl_lcc_top` instantiates on its own, from one flow setup
+(`syn/config.mk`) and one SDC (`syn/constraint.sdc`). Ports of the block keep
+its budget of 3.0 ns (0.5 ns minimum). A port between units takes half the
+clock period on each side, referred to the clock at a register of the unit,
+so a path across a boundary meets the clock whenever both units meet theirs.
+Three port groups split differently, as the SDC states: the configuration
+registers and the output slot flag leave flops or a short decode (2.5 and
+3.0 ns to the sender), and the word buffer's read data leaves the SRAM macro
+late (9.0 ns to the sender). The units with SRAM macros have a fixed die and
+macro placement (`syn/macro_place.tcl`) and Metal5 stripes over the macros'
+Metal4 rails (`syn/pdn.tcl`). Every run is checked by `syn/pnr_report.py`,
+which reads the flow's reports and times the routed design at both corners
+with its parasitics. A unit passes with every net routed, no router DRC
+violation and no negative setup or hold slack at the slow (1.08 V) and fast
+(1.32 V) corners at 12.5 ns. The results of the runs that have finished are
+given below, one row per unit and build.
+
+| Unit | Build | Cells | Area (um2) | Setup slow (ns) | Setup fast (ns) | Hold slow (ns) | Hold fast (ns) | DRC | Routed | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| ctrl | 255_239 | 3,648 | 59,510 | +0.945 | +1.713 | +0.425 | +0.184 | 0 | yes | pass |
+| outcheck | 255_239 | 2,904 | 99,185 | +1.555 | +2.267 | +0.398 | +0.144 | 0 | yes | pass |
+| word_buf | 255_239 | 694 | 120,080 | +2.369 | +4.436 | +0.521 | +0.203 | 0 | yes | pass |
+
+Cells count the standard cells after routing, hold buffers included and
+fill cells left out, and the area includes the SRAM macros. The first run of
+`word_buf` missed setup by 0.11 ns at the slow corner on its read data, which
+leaves the macro 5.0 ns after the clock and then passes a 4-to-1
+multiplexer. Its boundary budget then moved to the SRAM side, because
+`rbl_recover` registers that data as it arrives, and the second run passed.
+`rbl_word_buf` has no build parameters, so its 255_223 run lays out the same
+netlist.
+
+The layout of the other units has not finished. `ingest` of RS(255,223)
+was still in detailed routing with 21 violations left after 19 repair
+iterations when this table was written. `interp` and `reencoder` of
+RS(255,223) were stopped in the first optimization pass of detailed routing
+after about an hour, with the machine shared by several runs, to let smaller
+units run. `interp`, `reencoder` and `ingest` of RS(255,239), `select` and
+`recover` of both builds, and `ctrl`, `outcheck` and `word_buf` of
+RS(255,223) have not finished a layout run. Release 1.0 waits for these
+runs.
+
 ## Known issues
 
 - The fixed-point model fails 40 of 5,000 RS(255,239) frames at 6.35 dB
@@ -146,9 +206,29 @@ frame error rates of that second run are given in the table below.
   disagree (9 fail in the fixed-point model only, 5 in the floating-point
   model only). The check stays in `make test` as a known failure
   (`dv/tests/known_failures.txt`).
-- Place and route (`make pnr`) and the gate-level simulation of the
-  synthesized netlist in Icarus have not been run. The synthesized netlist is
-  80,000 to 117,000 cells, so layout would run unit by unit or at reduced
-  sizes from one config.
+- Layout (`make pnr`) has passed for three of the sixteen unit runs, and the
+  others have not finished or have not run (section Layout). Release 1.0
+  needs all of them.
+- The hold budget of the unit boundaries costs hold buffers on registers
+  that take a boundary input directly. The stopped RS(255,223) runs of
+  `interp` and `reencoder` inserted 3,332 and 1,570 of them in clock tree
+  synthesis.
+- The gate-level run from X cannot resolve the first word through the
+  syndrome registers of `rbl_outcheck`, which have no reset, so that word is
+  compared bit-exact only in the second pass after a further reset.
 - The coverage figure counts Verilator's statement blocks and branch arms,
   which is coarse. The corner cases rest on the cover points.
+
+## What was run
+
+The landing was checked by `.ci/run` on a clean clone: `make lint`,
+`make elab`, `make formal`, `make coverage` (69 cases per build variant),
+`make mutants` (29 of 30 killed, one equivalent) and `make test` (77 passed,
+and the known failure `gain_fixed_point_255_239`). It took 52 minutes on a
+machine shared with four layout runs, and 18 minutes alone before the nine
+new cases were added. `make synth` ran on both builds and `make gls` on the
+RS(255,239) netlist, both passing. `make scale` ran once over the extended
+grid. `make pnr` ran for the units given under Layout. Not run: the
+gate-level simulation of a routed netlist, the RS(255,223) netlist in Icarus,
+DRC and LVS sign-off decks outside the flow's own router checks, and the
+layout of the whole block at once.
