@@ -91,6 +91,14 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 endif
 
+# The east and west pins are Metal3 and pass the via stacks where the Metal1
+# rails meet the core ring, which left Metal3 spacing faults beside the VDD
+# stacks of rbl_ingest. Its many boundary pins go on the north and south
+# edges, where Metal2 pins cross no such stack.
+PIN_ARGS_ingest = -exclude left:* -exclude right:*
+
+export PLACE_PINS_ARGS = $(PIN_ARGS_$(RBL_UNIT))
+
 export PRE_CTS_TCL          = $(RBL_ROOT)/syn/repair_limits.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(RBL_ROOT)/syn/repair_limits.tcl
 
