@@ -175,8 +175,12 @@ given below, one row per unit and build.
 | Unit | Build | Cells | Area (um2) | Setup slow (ns) | Setup fast (ns) | Hold slow (ns) | Hold fast (ns) | DRC | Routed | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | ctrl | 255_239 | 3,648 | 59,510 | +0.945 | +1.713 | +0.425 | +0.184 | 0 | yes | pass |
+| ingest | 255_239 | 4,068 | 64,714 | +0.384 | +2.266 | +0.268 | +0.180 | 0 | yes | pass |
 | outcheck | 255_239 | 2,904 | 99,185 | +1.555 | +2.267 | +0.398 | +0.144 | 0 | yes | pass |
+| select | 255_239 | 6,484 | 100,803 | +2.934 | +4.767 | +0.411 | +0.176 | 0 | yes | pass |
 | word_buf | 255_239 | 694 | 120,080 | +2.369 | +4.436 | +0.521 | +0.203 | 0 | yes | pass |
+| recover | 255_223 | 7,483 | 116,263 | +2.338 | +2.871 | +0.504 | +0.174 | 0 | yes | pass |
+| word_buf | 255_223 | 694 | 120,080 | +2.369 | +4.436 | +0.521 | +0.203 | 0 | yes | pass |
 
 Cells count the standard cells after routing, hold buffers included and
 fill cells left out, and the area includes the SRAM macros. The first run of
@@ -187,15 +191,21 @@ multiplexer. Its boundary budget then moved to the SRAM side, because
 `rbl_word_buf` has no build parameters, so its 255_223 run lays out the same
 netlist.
 
-The layout of the other units has not finished. `ingest` of RS(255,223)
-was still in detailed routing with 21 violations left after 19 repair
-iterations when this table was written. `interp` and `reencoder` of
-RS(255,223) were stopped in the first optimization pass of detailed routing
-after about an hour, with the machine shared by several runs, to let smaller
-units run. `interp`, `reencoder` and `ingest` of RS(255,239), `select` and
-`recover` of both builds, and `ctrl`, `outcheck` and `word_buf` of
-RS(255,223) have not finished a layout run. Release 1.0 waits for these
-runs.
+The first run of `ingest` of RS(255,223) was stopped in detailed routing
+after 19 repair passes had left the same 21 Metal3 spacing faults, between
+east-edge pins and the VDD via stacks where
+the Metal1 rails meet the core ring. Its pins were then moved to the north
+and south edges (`syn/config.mk`), and the second run had routed with no
+violation when this table was written, before its final report. The
+RS(255,239) `ingest` run above already had this pin placement. The worst
+setup path of `ingest` runs from i_cfg_n_s through the first-beat position
+to o_complete, which leaves it the smallest margin of the units so far.
+`interp` and `reencoder` of RS(255,223) were stopped in the first
+optimization pass of detailed routing after about an hour, with the machine
+shared by several runs, to let smaller units run. `select` of RS(255,223)
+was still running. `interp`, `reencoder` and `recover` of RS(255,239) and
+`ctrl` and `outcheck` of RS(255,223) have not been laid out. Release 1.0
+waits for these runs.
 
 ## Known issues
 
@@ -206,13 +216,18 @@ runs.
   disagree (9 fail in the fixed-point model only, 5 in the floating-point
   model only). The check stays in `make test` as a known failure
   (`dv/tests/known_failures.txt`).
-- Layout (`make pnr`) has passed for three of the sixteen unit runs, and the
+- Layout (`make pnr`) has passed for seven of the sixteen unit runs, and the
   others have not finished or have not run (section Layout). Release 1.0
   needs all of them.
 - The hold budget of the unit boundaries costs hold buffers on registers
   that take a boundary input directly. The stopped RS(255,223) runs of
   `interp` and `reencoder` inserted 3,332 and 1,570 of them in clock tree
   synthesis.
+- `ingest` decides whether the first beat of a frame ends it from tlast and
+  from i_cfg_n_s, although N_s of at least NSYM+1 never ends a frame at its
+  first beat. That comparison sits on the unit's worst setup path
+  (i_cfg_n_s to o_complete, +0.384 ns at the slow corner in RS(255,239)),
+  and taking it out of the first-beat test would shorten the path.
 - The gate-level run from X cannot resolve the first word through the
   syndrome registers of `rbl_outcheck`, which have no reset, so that word is
   compared bit-exact only in the second pass after a further reset.
