@@ -35,6 +35,8 @@ set sender_shares {
 }
 
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
+# Hold keeps only a small uncertainty, because after clock tree synthesis the
+# skew is timed on the propagated clock and the flow adds its own hold margin.
 set_clock_uncertainty -setup 0.25 [get_clocks core_clock]
 set_clock_uncertainty -hold 0.05 [get_clocks core_clock]
 
@@ -56,9 +58,9 @@ set top_port_names {
 }
 
 set top_ports [get_ports -quiet $top_port_names]
-set top_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
-set unit_inputs [delete_from_list $top_inputs $top_ports]
-set top_inputs [delete_from_list $top_inputs $unit_inputs]
+set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+set unit_inputs [delete_from_list $data_inputs $top_ports]
+set top_inputs [delete_from_list $data_inputs $unit_inputs]
 set unit_outputs [delete_from_list [all_outputs] $top_ports]
 set top_outputs [delete_from_list [all_outputs] $unit_outputs]
 
@@ -93,4 +95,4 @@ foreach {ports share} $sender_shares {
 }
 
 set_load 0.02 [all_outputs]
-set_driving_cell -lib_cell sg13g2_buf_4 [delete_from_list [all_inputs] [get_ports i_clk]]
+set_driving_cell -lib_cell sg13g2_buf_4 $data_inputs
