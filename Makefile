@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elaboration, tests and synthesis of Rabaul-LCC
+# Makefile : checks, tests and sign-off runs of Rabaul-LCC
 # =============================================================================
 
 BUILDS    ?= 255_239 255_223

@@ -1,5 +1,5 @@
 # =============================================================================
-# config.mk : OpenROAD flow setup for one build or one unit on IHP SG13G2
+# config.mk : OpenROAD flow setup on IHP SG13G2
 # =============================================================================
 
 # RBL_UNIT names a unit that rbl_lcc_top instantiates, or lcc for the build

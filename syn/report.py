@@ -34,11 +34,14 @@ if missing:
 print(f"rbl_lcc_{build}: cells {fields['rbl_cells']}, area {fields['area_um2']:.0f} um2, "
       f"worst setup slack (slow corner, data pins) {fields['rbl_wns_slow']} ns")
 
+errors = []
+if float(fields["rbl_wns_slow"]) < 0:
+    errors.append(f"negative setup slack {fields['rbl_wns_slow']} ns at the slow corner")
+
 # -----------------------------------------------------------------------------
 # Stream handshake paths
 # -----------------------------------------------------------------------------
 # Every check prints exactly one count line, and each path found one more line.
-errors = []
 for check in ("in", "out"):
     values = re.findall(rf"^rbl_stream_paths {check} (.*)$", sta_text, re.M)
     if len(values) != 1 or not re.fullmatch(r"\d+", values[0].strip()):
