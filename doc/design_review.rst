@@ -75,7 +75,8 @@ dv/tests/cases/ run by ``make test``.
      - ADMIT_PERIOD is 15/16 of the word period.
      - ``lcc_255_239_sink_stall`` (1,500 cycles), ``lcc_255_223_sink_stall``
        (4,000 cycles): latency back under the bound within 8 words and input
-       back on schedule within 48 and 32 words
+       back on schedule within the bound of the specification, section 4.4
+       (the cases check a tighter count)
    * - DR-7
      - Clearing counters after reading them loses the counts that arrive in
        between, and saturating counters force such clears.
@@ -127,7 +128,8 @@ dv/tests/cases/ run by ``make test``.
 2. Limits kept
 ==============
 
-The 5,000-frame comparison of the fixed-point and floating-point models has
-about 50 failures, so a 10% margin is about five frames. Both models decode
-the same noise realizations from one fixed seed, and the report gives both
-counts and the number of disagreeing frames.
+In the 5,000-frame comparison of the fixed-point and floating-point models
+(``make test``, checks gain_fixed_point_255_239 and gain_fixed_point_255_223)
+the floating-point model fails 36 and 64 frames, so the 10% margin is 3.6 and
+6.4 frames. Both models decode the same noise realizations from one fixed
+seed, and the report gives both counts and the number of disagreeing frames.

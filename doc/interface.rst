@@ -40,6 +40,18 @@ are both high. The input stream never has to hold data stable on its own
 account, and the output stream keeps tdata, tuser and tlast stable while
 tvalid is high and tready is low.
 
+The values of NSYM, ETA_MAX, WORD_PERIOD, ADMIT_PERIOD and the latency bound
+for each build are given in the parameter table of "Rabaul-LCC Decoder
+Specification", section 1, and TAG_W (default 8), FCR and FIELD_POLY in the
+paragraph below that table. The rated throughput is one word every
+WORD_PERIOD cycles. The block accepts frames offered at that rate and
+delivers their words at the same rate, and the latency of every word is at
+most the latency bound. Latency runs from the cycle in which the last beat of a frame is
+accepted (beat N_s - 1, or an earlier beat with tlast) to the cycle in which
+its status beat is transferred. Both hold while the sink is ready on the
+share of cycles given in section 5 of the specification. After a sink stall
+they return within the numbers of words given in its section 4.4.
+
 2. Input stream
 ===============
 
@@ -69,9 +81,10 @@ refused for its tlast, so an early tlast is accepted and its fill symbols are
 inserted at once, and only the completion waits. The first frame after reset
 is not paced.
 
-tready is driven by a register, gated only by i_rst_n. Its value in a cycle never depends on tvalid,
-tdata, tuser or tlast in that cycle, and once high it stays high until a beat
-is accepted or i_rst_n is low. It is low only in the cycles given below.
+tready is driven by a register, gated only by i_rst_n. Its value in a cycle
+never depends on tvalid, tdata, tuser or tlast in that cycle, and once high
+it stays high until a beat is accepted or i_rst_n is low. It is low only in
+the cycles given below.
 
 =========================================================  ==================
 Cycles with tready low                                     Cause
@@ -88,22 +101,20 @@ Within a frame, tready is therefore high at beats 1 to N_s - 2, and after a
 frame without tlast on beat N_s - 1 it is high for every dropped beat. The
 block can take a new word when a word slot is free and the previous word has
 left ingest. A word holds a slot from its first beat until recovery has read
-its symbols, and there are four slots. The previous word leaves ingest no
-sooner than 5 cycles after its last symbol (beat N_s - 1 or the last fill
-symbol, in cycle L) and 2 cycles after its completion, and later while the
-word before it is still in the re-encoder. With the block otherwise idle,
-tready rises for the next first beat in cycle max(L + 6, K + 3, D + 1) exactly,
-where D is the cycle of the accepted tlast beat that ends a run of dropped
-beats (D = K when there is none).
+its symbols, and there are four slots. The ingest stage finishes a word 3
+cycles after its last symbol (beat N_s - 1 or the last fill symbol, in cycle
+L), or at its completion K if that is later, as section 5 of the specification
+gives. The word leaves ingest 2 cycles after that, in the cycle after the
+re-encoder has taken it, so no sooner than L + 5 and K + 2. While the word
+ahead of it is still in the re-encoder, it leaves 2 cycles after that word
+moves on to interpolation, an event that the ports do not show. tready rises
+for the next first beat 1 cycle after the block can take a new word, and not
+before D + 1, where D is the cycle of the accepted tlast beat that ends a run
+of dropped beats (D = K when there is none). With the block otherwise idle,
+this is cycle max(L + 6, K + 3, D + 1) exactly.
 
-The block expects each LLR at 2.5 steps per natural LLR unit, rounded to the
-nearest step and saturated to -16 .. 15, so one step is 0.4 natural units and
-the 5-bit range covers natural magnitudes up to about 6. For BPSK over AWGN,
-with bit 0 sent as +1 at amplitude A, the natural LLR of a received sample y
-is 2Ay/sigma^2, which is 4 (Es/N0) y for unit amplitude. The demodulator
-therefore multiplies y by 5A/sigma^2, with A and sigma^2 taken from its own
-amplitude and noise estimates, and then rounds and saturates. Other scalings are decoded by the
-same rules at a higher frame error rate.
+Each LLR is expected at the scaling given in section 2.4 of the
+specification.
 
 3. Output stream
 ================
@@ -160,13 +171,12 @@ Offset   Name            Type  Reset           Fields
 0x040    SHADOW_0 .. 5   RO    0               snapshot of 0x020 .. 0x034, same order
 =======  ==============  ====  ==============  ================================================
 
-Unused bits read as zero. A read of SNAPSHOT returns zero. FRAMES_IN counts
-a frame in the cycle in which its last beat (beat N_s - 1, or a beat with
-tlast) is accepted, also where the completion of that frame is still
-pending. Counters are 32
-bits wide and wrap. They are cleared only by reset. Words in flight counts
-words whose first beat was accepted and whose status beat was not yet
-transferred, and idle is set when it is zero.
+Unused bits read as zero. A read of SNAPSHOT returns zero. FRAMES_IN counts a
+frame in the cycle in which its last beat (beat N_s - 1, or a beat with tlast)
+is accepted, also where the completion of that frame is still pending.
+Counters are 32 bits wide and wrap. They are cleared only by reset. Words in
+flight counts words whose first beat was accepted and whose status beat was
+not yet transferred, and idle is set when it is zero.
 
 An access completes with o_pslverr high and changes nothing in these cases:
 

@@ -65,8 +65,8 @@ symbol.
 2.3 Column multiplier
 ---------------------
 
-The reference documents use the evaluation-map code c'_e = f(alpha^e). A
-codeword c of the generator-polynomial code maps to it by
+Both documents cited in section 1 use the evaluation-map code
+c'_e = f(alpha^e). A codeword c of the generator-polynomial code maps to it by
 c'_e = s_e c_e with s_e = alpha^(e(FCR-1)). The decoder applies s_e where it
 forms interpolation points and removes it in recovery. For FCR = 1 the
 multiplier is one.
@@ -82,15 +82,22 @@ magnitude over its eight lanes, and its least reliable bit (LRB) is the lowest
 lane index with that magnitude. The flipped symbol is the hard symbol with its
 LRB inverted, and delta_e = 2^LRB is the field element that does it.
 
-The LLRs are expected at 2.5 steps per natural LLR unit (2y/sigma^2 for BPSK
-over AWGN), rounded and saturated to the 5-bit range. The demodulator sets
-this scaling from its noise estimate, as given in "Rabaul-LCC Interface",
-section 2. Because the reliability is the smallest of eight magnitudes, the
-symbols that form R-bar and the flip candidates lie far below saturation,
-and a finer step orders them better than a wider range would. Of the scalings
-from 0.25 to 4 steps per unit, 2.5 gave the fewest fixed-point frame failures
-at the 1% floating-point SNR summed over both builds (``make scale``), and
-the failures rise again at 3 and 4.
+The LLRs are expected at 2.5 steps per natural LLR unit, rounded to the
+nearest step and saturated to -16 .. 15. One step is then 0.4 natural units,
+and the 5-bit range covers natural magnitudes up to about 6. For BPSK over
+AWGN, with bit 0 sent as +1 at amplitude A, the natural LLR of a received
+sample y is 2Ay/sigma^2. The demodulator therefore multiplies y by
+5A/sigma^2, with A and sigma^2 taken from its own amplitude and noise
+estimates, and then rounds and saturates. Other scalings are decoded by the
+same rules at a higher frame error rate.
+
+The step is fine and the range narrow because the reliability is the
+smallest of eight magnitudes. The symbols that form R-bar and the flip
+candidates lie far below saturation, and a finer step orders them better
+than a wider range would. Of the scalings from 0.25 to 4 steps per unit, 2.5
+gave the fewest fixed-point frame failures at the 1% floating-point SNR
+summed over both builds (``make scale``), and the failures rise again at 3
+and 4.
 
 3. Algorithm
 ============
@@ -202,7 +209,8 @@ v = 0, 1, .. is selected. When none qualifies, the word is not selected.
 
 For e = 0 .. N_s-1 recovery evaluates q1, q0 and w and their odd parts at
 alpha^e. Membership of R-bar is w(alpha^e) = 0. The transformed symbol fbar_e
-follows the four cases of equation (4) of the first reference document:
+follows the four cases of equation (4) of "Efficient Codeword Recovery
+Architecture for Low-complexity Chase Reed-Solomon Decoding", Section III:
 
 ====  ==============  ================  =========================================
 Case  Position        q1(alpha^e)       fbar_e
@@ -322,11 +330,15 @@ beat N_s-1 with tready low until ADMIT_PERIOD cycles after the previous
 completion. Every later stage fits within ADMIT_PERIOD, so words do not queue
 behind each other and the latency is the sum of the stage times. Because
 ADMIT_PERIOD is shorter than the word period, the block catches up after a
-sink stall while the source offers words at the rated rate. After a sink
-stall of S cycles under rated input, the input is back on its schedule within
-ceil(S / (WORD_PERIOD - ADMIT_PERIOD)) words (63 words for a 1,500-cycle stall
-in RS(255,239)), and because at most six words are in flight, the latency of
-every word is back within its bound by the eighth word after the stall ends.
+sink stall while the source offers words at the rated rate. A sink stall of S
+cycles puts the input at most S cycles behind its schedule, and every word
+admitted after it gains WORD_PERIOD - ADMIT_PERIOD cycles on the source (24
+in RS(255,239) and 64 in RS(255,223)). The input is therefore back on its
+schedule within ceil(S / (WORD_PERIOD - ADMIT_PERIOD)) words, which is 63
+words both for a 1,500-cycle stall in RS(255,239) and for a 4,000-cycle
+stall in RS(255,223). Because at most six words are in flight, the latency
+of every word is back within its bound by the eighth word after the stall
+ends.
 
 tready is a register, set one cycle ahead from the state that the next beat
 will meet (the frame state, the next position, the admit counter one cycle on
@@ -358,7 +370,7 @@ low tready and never loses a word.
 =====================
 
 Each stage finishes a word within the budgets below, counted in cycles from
-its start.
+the cycle in which it starts.
 
 ===================================  ===================  ===================
 Stage                                RS(255,239)          RS(255,223)
@@ -371,9 +383,11 @@ Output streaming                     N_s + 1 beats        N_s + 1 beats
 ADMIT_PERIOD                         360                  960
 ===================================  ===================  ===================
 
-Ingest finishes 3 cycles after the last symbol of the word, or in the
-completion cycle of a frame whose early tlast came before its admit window
-opened, if that is later.
+Ingest finishes (its ``o_done`` pulse) 3 cycles after the last symbol of the
+word, or in the completion cycle of a frame whose early tlast came before its
+admit window opened, if that is later. The stage is free for the next word 2
+cycles after that, in the cycle after the re-encoder has taken the word
+(4.2).
 
 The re-encoder takes a fixed 2 NSYM + 1 + NSYM ceil(NSYM/4) + r + 7 cycles,
 where r is the number of Horner lanes used in its last round (108 cycles for
@@ -385,16 +399,31 @@ takes ceil((d_x + 1) / 2) + P cycles with P = 5, where d_x = max(w_0, w_1) + 1
 bounds the x-degree of the four coefficient polynomials that the iteration
 reads. The evaluations for the next iteration are formed while the updated
 coefficients are written, so iterations follow each other without a gap. The
-worst case is an error-free word at ETA_MAX, where one polynomial grows to
-w(x). Forward step s then takes ceil((s + 2) / 2) + 5 cycles and a unified
-iteration at most NSYM/2 + 6. The last vector is then offered one cycle
-after the sum of the iteration lengths, at most 259 cycles after the start
-for RS(255,239) and 779 for RS(255,223). Selection has
-L = ceil(255 / (NSYM/2 + 7)) lanes (17 and 12) and finishes
-ceil(255 / L) + 4 cycles after the last hand-over, 278 and 805 cycles in all
-against budgets of 340 and 960. A unified iteration with balanced weights
-takes only ceil((NSYM/2 + 2) / 2) + 5 cycles (10 and 14), which is less than
-one selection count, so the interpolator then waits on the one-vector queue.
+first forward step starts in the cycle after ``i_start``, because it reads
+the inputs copied in that cycle (4.2). A vector is offered to selection one
+cycle after its last iteration ends, so vector 0 is offered F + 2 cycles
+after the start, where F is the sum of the forward step lengths.
+
+A weight grows by at most one per forward step, so forward step s
+(s = 0 .. NSYM-1) takes at most ceil((s + 2) / 2) + 5 cycles. F is therefore
+at most (NSYM/2)(NSYM/2 + 2) + 5 NSYM cycles, 160 for NSYM = 16 and 448 for
+NSYM = 32, and an error-free word, where one polynomial grows to w(x),
+reaches it. A unified iteration takes at most NSYM/2 + 6 cycles (14 and 22).
+
+Selection has L = ceil(255 / (NSYM/2 + 7)) lanes (17 and 12), so the root
+count of one vector takes C = ceil(255 / L) cycles (15 and 22). The counter
+takes a vector from the queue one cycle after its hand-over, or in the last
+cycle of the count before it if that is later, and selection finishes C + 3
+cycles after the counter has taken the last vector. Because C is at least
+the longest unified iteration, every later vector reaches the queue before
+the count ahead of it ends, and the counter runs without a gap from vector 0
+on. Stage 3 therefore finishes at most
+(F + 2) + 1 + 2^ETA_MAX C + 3 = F + 6 + 2^ETA_MAX C cycles after its start,
+which is 160 + 6 + 8 x 15 = 286 cycles for RS(255,239) and
+448 + 6 + 16 x 22 = 806 for RS(255,223), against budgets of 340 and 960. A
+unified iteration with balanced weights takes only
+ceil((NSYM/2 + 2) / 2) + 5 cycles (10 and 14), which is less than one count,
+so the interpolator then waits on the one-vector queue.
 
 The rated throughput and latency hold while the sink is ready on a random 75%
 of cycles (RS(255,239)) or 40% (RS(255,223)). A word needs N_s + 1 output

@@ -35,8 +35,9 @@ Success implies zero syndromes  syndromes of the output word, computed by the te
 Changed reliable symbols        on R, the changed positions are exactly the roots of the
                                 selected q1 given by the model
 Order                           words leave in order, none lost or duplicated
-Correction                      every word in ``.cor`` succeeds, at least 99% per run,
-                                every miss printed with seed and word index
+Correction                      at least 99% of the words listed in ``.cor`` whose status
+                                beat is transferred succeed in each run, and every miss
+                                is printed with seed and word index
 Latency                         last-in to last-out within 1,536 or 4,096 cycles
 Pacing                          beat N_s-1 accepted no sooner than ADMIT_PERIOD cycles after
                                 the previous completion, an early tlast completing when it
@@ -68,11 +69,15 @@ smoke               clean, errors, flip-only, ties and undecodable words at FCR 
 fcr5, poly187       clean and corrected words at FCR 5, and at FCR 1 with FIELD_POLY 0x187
 flip                words that only a flipped vector decodes
 clean_eta_max       error-free words at ETA_MAX, stage 3 cycle count asserted
-throughput          input always valid, sink ready on a random 75% or 40% of cycles, period
-rate_interp         asserted at one word per 384 or 1,024 cycles
+throughput          input always valid, sink ready on a random 75% or 40% of cycles, output
+                    period asserted at one word per WORD_PERIOD
+rate_interp         as throughput, with error-free words at ETA_MAX and the stage 3 cycle
+                    count also asserted
 sink_toggle         sink ready toggling every cycle
 src_stall           source stalls inside frames and then bursts, latency bound on every word
-sink_stall          1,500 or 4,000 cycle sink stall under rated input, recovery asserted
+sink_stall          1,500 or 4,000 cycle sink stall under rated input, latency back within
+                    the bound by the eighth word and input back on schedule within 48 or
+                    32 words
 corners, limits     ties, t and t+1 errors, roots at alpha^0 and at e = N_s-1, undecodable
 lengths             N_s at NSYM+1 and several other lengths
 pad_root            a q1 root at a pad disqualifies a vector
@@ -99,14 +104,24 @@ reset_held          reset while a completing beat waits, on the bus or as a pend
                     completion, 4 cycles before and in the opening cycle
 ==================  ============================================================================
 
+The sink_stall cases allow fewer words for the input to return to its
+schedule than the 63 words of the specification's bound (section 4.4),
+because the bound takes the whole stall as input lag while the word slots
+and the output buffer absorb part of it. ``make test`` prints 36 words for
+RS(255,239) and 17 for RS(255,223) (``input back on schedule from frame``,
+counted from the stall frame). A design that keeps the bound can therefore
+still fail these cases.
+
 The input ready check (dv/tb/rbl_input_check.sv) is written from the input
 stream rules of the interface. It follows the frame position, N_s from the NS
 writes on the APB bus, the completion cycles and the words in flight at the
 ports. Between frames it requires tready to rise exactly in the cycle that the
 interface gives for an otherwise idle block, unless four or more words are in
 flight or the word two frames back has not yet started stage 3. The start of
-stage 3 is the one internal event it reads, and tready may then stay low for
-3 more cycles, a slack that the interface does not fix. The four cases above
+stage 3 is the one internal event it reads. In those two situations it
+allows tready to stay low. After that start it allows tready low up to and
+including the third cycle, one cycle past the rise that the interface gives,
+so that rise is not checked to the cycle. The four cases above
 drive random tdata, tuser and tlast in every cycle without tvalid, and each
 fails when its situation is not reached (beat N_s-1 taken at the opening, an
 early tlast pending, a stall in the opening cycle, an early tlast followed by
@@ -154,8 +169,13 @@ within 28 cycles when each unit finishes within 4 cycles and the output slot
 is never busy for more than 3 cycles in a row. Both proofs are unbounded.
 
 ``make mutants`` applies each deliberate test bug of dv/mutants/mutants.tsv to
-a copy of the tree and runs its test. A survivor must be proved equivalent
-(dv/mutants/prove.sh, eqy) or waived with a reason, at most two.
+a copy of the tree and runs its test. It accepts a survivor only when the
+row's result marks it equivalent or waived with a reason, and at most two
+rows may be waived. The equivalence proof is not part of ``make mutants``.
+It is run by hand with dv/mutants/prove.sh, which has eqy compare the unit
+with and without the fault for the parameter values given on its command
+line. The one row marked equivalent, m29 in rbl_sorter, was proved for
+NSYM = 16 only.
 
 6. Testbench options
 ====================
@@ -218,13 +238,12 @@ reset of 16 cycles with the block idle and must be bit-exact. In pass 1 an
 unknown bit of tdata, tuser or a counter is counted and printed rather than
 failed, because the zero-delay gate models cannot resolve some logic that
 masks a register without reset, and a known bit that differs still fails.
-Every unknown bit of pass 1 was traced to ``syndrome_r`` of rbl_outcheck,
-whose old value the RTL discards at the first symbol of a word. The netlist
-keeps old syndrome bits on both sides of that choice, so an unknown start
-value survives into the verdict of word 0 and the beats it selects. With the
-D pins of these flip-flops forced to 0, to 1 or to a mixed pattern during the
-first reset, pass 1 was bit-exact in each of three runs made outside ``make
-gls``. The checks are listed below.
+The unknown bits of pass 1 come from ``syndrome_r`` of rbl_outcheck, whose
+old value the RTL discards at the first symbol of a word. The netlist keeps
+old syndrome bits on both sides of that choice, so an unknown start value
+survives into the verdict of word 0 and the beats it selects. Pass 1 must
+therefore keep every control output known, and pass 2 must be bit-exact. The
+checks are listed below.
 
 ============================  =========================================================
 Check                         Rule
@@ -263,7 +282,7 @@ Pass 1 (from X)                5 words out, 4 bit-exact, 143 unknown
 Pass 2 (after reset)           5 of 5 words bit-exact, counters equal
 Unknown control outputs        none
 Cycles simulated               6,163
-Wall time of the simulation    60 to 110 s, plus about 10 s to compile
+Wall time of the simulation    158 s
 =============================  =========================================
 
 8. Not covered
