@@ -18,9 +18,9 @@ module rbl_interp_tb
   // encoding of ST_HOLD in the interpolator's state register
   localparam int HOLD_STATE = 3;
 
-  // Stage 3 budget less the selection tail after the last hand-over
+  // Stage 3 budget, with selection counting one vector per SELECT_COUNT cycles
   localparam int SELECT_LANES = (CODE_N + T + 6) / (T + 7);
-  localparam int SELECT_TAIL = (CODE_N + SELECT_LANES - 1) / SELECT_LANES + 4;
+  localparam int SELECT_COUNT = (CODE_N + SELECT_LANES - 1) / SELECT_LANES;
   localparam int STAGE_BUDGET = (NSYM == 16) ? 340 : 960;
 
   // ---------------------------------------------------------------------------
@@ -218,6 +218,14 @@ module rbl_interp_tb
     return cycles;
   endfunction
 
+  // Forward steps, then the counter paced by one count per vector
+  function automatic int stage_cycles();
+    int cycles;
+    cycles = 6 + VECTORS * SELECT_COUNT;
+    for (int s = 0; s < NSYM; s++) cycles += (s + 3) / 2 + P;
+    return cycles;
+  endfunction
+
   function automatic int iteration_cycles(input int top);
     return (top + 3) / 2 + P;
   endfunction
@@ -339,9 +347,7 @@ module rbl_interp_tb
         end
         if (cycle > worst_cycles(
             word_eta
-          ) || worst_cycles(
-            ETA_MAX
-          ) + SELECT_TAIL > STAGE_BUDGET) begin
+          ) || stage_cycles() > STAGE_BUDGET) begin
           $display("ERROR: stage budget %0d exceeded", STAGE_BUDGET);
           errors++;
         end
@@ -433,7 +439,7 @@ module rbl_interp_tb
              vectors_checked, errors);
     $display(
       "error-free word at ETA %0d: last vector after %0d cycles, worst case %0d, with selection %0d of %0d",
-      ETA_MAX, error_free_last, worst_cycles(ETA_MAX), worst_cycles(ETA_MAX) + SELECT_TAIL,
+      ETA_MAX, error_free_last, worst_cycles(ETA_MAX), stage_cycles(),
       STAGE_BUDGET);
     $display("longest word with sink backpressure: %0d cycles, %0d cycles held, %0d resets",
              longest_word, hold_cycles, resets);
