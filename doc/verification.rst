@@ -175,7 +175,7 @@ rows may be waived. The equivalence proof is not part of ``make mutants``.
 It is run by hand with dv/mutants/prove.sh, which has eqy compare the unit
 with and without the fault for the parameter values given on its command
 line. The one row marked equivalent, m29 in rbl_sorter, was proved for
-NSYM = 16 only.
+NSYM = 16 and for NSYM = 32 (``prove.sh m29 -G NSYM=32``, 47 minutes).
 
 6. Testbench options
 ====================

@@ -1436,6 +1436,8 @@ module rbl_tb_top
     if (cor_path != "") begin
       tb_info($sformatf(
               "correction %0d/%0d", u_scoreboard.correction_hits, u_scoreboard.correction_total));
+      if (u_scoreboard.correction_total == 0)
+        tb_error("no word of the correction list reached the output");
       if (u_scoreboard.correction_hits * 100 < u_scoreboard.correction_total * CORRECTION_PERCENT)
         tb_error($sformatf(
                  "%0d of %0d words with a vector within t corrected, below %0d%%",
