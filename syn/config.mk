@@ -87,9 +87,15 @@ export PDN_TCL       = $(RBL_ROOT)/syn/pdn.tcl
 export MACRO_PLACEMENT_TCL = $(RBL_ROOT)/syn/macro_place.tcl
 export MACRO_PLACE_HALO    = 10 10
 else
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.60
+export CORE_UTILIZATION = $(or $(UTILIZATION_$(RBL_UNIT)_$(RBL_BUILD)),40)
+export PLACE_DENSITY    = $(or $(DENSITY_$(RBL_UNIT)_$(RBL_BUILD)),0.60)
 endif
+
+# The root counters of RS(255,223) selection are dense XOR trees, and at 40%
+# detailed routing still had 4,180 violations after its second pass, so that
+# unit gets a larger core and a sparser placement.
+UTILIZATION_select_255_223 = 30
+DENSITY_select_255_223     = 0.45
 
 # The east and west pins are Metal3 and pass the via stacks where the Metal1
 # rails meet the core ring, which left Metal3 spacing faults beside the VDD
