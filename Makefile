@@ -6,6 +6,12 @@ BUILDS    ?= 255_239 255_223
 BUILD_DIR ?= build
 PYTHON    ?= python3
 SHELL     := /bin/bash
+GEN_CACHE ?= $(BUILD_DIR)/gen
+
+# Verilator models compile through ccache when it is installed
+CCACHE            := $(shell command -v ccache)
+export OBJCACHE   ?= $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 .PHONY: all lint elab test coverage formal gain sweep scale mutants synth pnr gls clean
 
@@ -39,19 +45,17 @@ elab:
 # Tests
 # -----------------------------------------------------------------------------
 test:
-	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/test $(TEST_ARGS)
+	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/test --gen-cache $(GEN_CACHE) $(TEST_ARGS)
 
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
-COVERAGE_JOBS ?= 4
-
 # The report runs after failed cases too, and the target then still fails.
 coverage:
 	@mkdir -p $(BUILD_DIR)/coverage
 	find $(BUILD_DIR)/coverage -name '*.coverage.dat' -delete
-	$(PYTHON) dv/run_tests.py --coverage --no-checks --jobs $(COVERAGE_JOBS) \
-	  --build-dir $(BUILD_DIR)/coverage; status=$$?; \
+	$(PYTHON) dv/run_tests.py --coverage --no-checks --build-dir $(BUILD_DIR)/coverage \
+	  --gen-cache $(GEN_CACHE) $(COVERAGE_ARGS); status=$$?; \
 	$(PYTHON) dv/coverage/report.py --build-dir $(BUILD_DIR)/coverage && exit $$status
 
 # -----------------------------------------------------------------------------
@@ -75,7 +79,7 @@ scale:
 # Mutants
 # -----------------------------------------------------------------------------
 mutants:
-	dv/mutants/run.sh -o $(BUILD_DIR)/mutants
+	dv/mutants/run.sh -o $(BUILD_DIR)/mutants -g $(GEN_CACHE)
 
 # -----------------------------------------------------------------------------
 # Synthesis and timing on IHP SG13G2 (outside CI)

@@ -21,6 +21,11 @@ runner dv/run_tests.py builds one model per build, FCR and field polynomial,
 runs every case, the unit testbenches and the coding-gain checks, and ends
 with one ``N passed, M failed`` line. Cases listed in
 dv/tests/known_failures.txt still run and print but do not fail the run.
+The model's files of a case are kept in build/gen under a hash of the case
+file, every source file of dv/model and the versions of Python, numpy, galois
+and reedsolo. ``make test``, ``make coverage`` and ``make mutants`` reuse an
+entry while that hash is unchanged and its files match the hashes recorded
+with it, and generate the files again otherwise.
 
 2. Checks on every run
 ======================

@@ -5,12 +5,17 @@
 
 import argparse
 import concurrent.futures
+import fcntl
 import hashlib
+import heapq
+import importlib.metadata
 import json
 import os
 import re
+import shutil
 import subprocess
 import sys
+import tempfile
 import time
 from pathlib import Path
 
@@ -19,26 +24,39 @@ CASE_DIR    = ROOT / "dv" / "tests" / "cases"
 KNOWN_FILE  = ROOT / "dv" / "tests" / "known_failures.txt"
 TB_LIST     = ROOT / "dv" / "tb" / "rbl_tb.f"
 COVER_FILE  = ROOT / "dv" / "tb" / "rbl_cover.sv"
-GENERATOR   = ROOT / "dv" / "model" / "gen.py"
+MODEL_DIR   = ROOT / "dv" / "model"
+GENERATOR   = MODEL_DIR / "gen.py"
+PACKAGES    = ("numpy", "galois", "reedsolo")
 BUILDS      = ("255_239", "255_223")
 POLY        = 0x11D
 BUILD_LIMIT = 1800
 GEN_LIMIT   = 600
 SIM_LIMIT   = 600
 CHECK_LIMIT = 900
+JOB_MEMORY  = 1.5e9
+GEN_FILES   = ("stim", "exp", "cor", "gen.log")
+
+# Scheduling ranks, lowest first
+RANK_BUILD = 0
+RANK_CHECK = 1
+RANK_GEN   = 2
+RANK_SIM   = 3
 
 SIM_ARGS = ["+verilator+rand+reset+2"]
 
-# The C++ model is compiled at -O1, which halves the build time of the default
-# -Os. The runs are short, so the build dominates.
+# The C++ model is compiled at -Og, which builds in under half the time of the
+# default -Os and runs about 1.3 times slower than -O1. The runs are short, so
+# the build dominates. Output groups are off, because two large files compile
+# slower than the split ones and defeat the compiler cache when one module
+# changes.
 VERILATOR_ARGS = [
-    "--binary", "-j", "2", "--output-split", "20000",
+    "--binary", "-j", "2", "--output-split", "20000", "--output-groups", "0",
     "--timing", "--assert",
     "--x-initial", "unique", "--x-assign", "unique",
     "--timescale", "1ns/1ps",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--top-module", "rbl_tb_top",
-    "-MAKEFLAGS", "OPT_FAST=-O1",
+    "-MAKEFLAGS", "OPT_FAST=-Og",
 ]
 
 # Coverage builds add line, branch and cover-property counters and bind the
@@ -165,7 +183,7 @@ def build_model(variant, case, build_dir, coverage=False):
 
 
 # =============================================================================
-# One case
+# Stimulus and expected files
 # =============================================================================
 def first_failure(text):
     for line in text.splitlines():
@@ -174,27 +192,98 @@ def first_failure(text):
     return None
 
 
-def run_case(case, binary, build_dir, coverage=False):
-    folder = build_dir / case.variant
-    prefix = folder / case.name
+def model_digest():
+    """Hash of the model sources, the interpreter and the model's packages."""
+    digest = hashlib.sha256(sys.version.encode())
+    for package in PACKAGES:
+        try:
+            version = importlib.metadata.version(package)
+        except importlib.metadata.PackageNotFoundError:
+            version = "missing"
+        digest.update(f"\0{package} {version}".encode())
+    for source in sorted(MODEL_DIR.glob("*.py")):
+        digest.update(f"\0{source.name}\0".encode())
+        digest.update(source.read_bytes())
+    return digest.hexdigest()
+
+
+def fetch_generated(entry, prefix):
+    """Copy a cached generator result to prefix when every file matches its
+    recorded hash."""
+    try:
+        manifest = json.loads((entry / "manifest.json").read_text())
+        contents = {suffix: (entry / suffix).read_bytes() for suffix in GEN_FILES}
+    except (OSError, ValueError):
+        return False
+    for suffix, data in contents.items():
+        if manifest.get(suffix) != hashlib.sha256(data).hexdigest():
+            return False
+    for suffix, data in contents.items():
+        Path(f"{prefix}.{suffix}").write_bytes(data)
+    return True
+
+
+def store_generated(entry, prefix):
+    """Add a generator result to the cache. The entry is written aside and
+    renamed, so an interrupted run never leaves half of one."""
+    staging = Path(tempfile.mkdtemp(prefix=".staging-", dir=entry.parent))
+    manifest = {}
+    for suffix in GEN_FILES:
+        data = Path(f"{prefix}.{suffix}").read_bytes()
+        (staging / suffix).write_bytes(data)
+        manifest[suffix] = hashlib.sha256(data).hexdigest()
+    (staging / "manifest.json").write_text(json.dumps(manifest, indent=1) + "\n")
+    try:
+        staging.rename(entry)
+    except OSError:
+        shutil.rmtree(staging, ignore_errors=True)
+
+
+def generate_case(case, build_dir, cache_dir, model_key):
+    """Write the case's stimulus and expected files, from the cache when the
+    case file and the model are unchanged. Returns (passed, reason, gen)."""
+    prefix = build_dir / case.variant / case.name
+    prefix.parent.mkdir(parents=True, exist_ok=True)
+    for suffix in GEN_FILES:
+        Path(f"{prefix}.{suffix}").unlink(missing_ok=True)
+    if not GENERATOR.exists():
+        return False, "generator dv/model/gen.py not found", None
+
+    # A runner that finds the entry locked waits for it rather than
+    # generating the same files again.
+    digest = hashlib.sha256(model_key.encode())
+    digest.update(case.path.read_bytes())
+    entry = cache_dir / digest.hexdigest()
+    with open(f"{entry}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if fetch_generated(entry, prefix):
+            return True, "", "cached"
+        shutil.rmtree(entry, ignore_errors=True)
+
+        start = time.time()
+        try:
+            gen = subprocess.run([sys.executable, str(GENERATOR), "--case", str(case.path),
+                                  "--out", str(prefix)], cwd=ROOT, capture_output=True,
+                                 text=True, timeout=GEN_LIMIT)
+        except subprocess.TimeoutExpired:
+            return False, f"generator timed out after {GEN_LIMIT} s", None
+        Path(f"{prefix}.gen.log").write_text(gen.stdout + gen.stderr)
+        if gen.returncode != 0:
+            lines = gen.stderr.strip().splitlines()
+            message = first_failure(gen.stderr) or (lines[-1] if lines else f"exit code {gen.returncode}")
+            return False, f"generator failed: {message}", None
+        store_generated(entry, prefix)
+    return True, "", f"{time.time() - start:.0f}s"
+
+
+# =============================================================================
+# One case
+# =============================================================================
+def run_case(case, binary, build_dir, gen_time, coverage=False):
+    prefix = build_dir / case.variant / case.name
     start = time.time()
     coverage_file = Path(f"{prefix}.coverage.dat")
     coverage_file.unlink(missing_ok=True)
-
-    if not GENERATOR.exists():
-        return False, "generator dv/model/gen.py not found", {}
-    try:
-        gen = subprocess.run([sys.executable, str(GENERATOR), "--case", str(case.path),
-                              "--out", str(prefix)], cwd=ROOT, capture_output=True, text=True,
-                             timeout=GEN_LIMIT)
-    except subprocess.TimeoutExpired:
-        return False, f"generator timed out after {GEN_LIMIT} s", {}
-    Path(f"{prefix}.gen.log").write_text(gen.stdout + gen.stderr)
-    if gen.returncode != 0:
-        lines = gen.stderr.strip().splitlines()
-        message = first_failure(gen.stderr) or (lines[-1] if lines else f"exit code {gen.returncode}")
-        return False, f"generator failed: {message}", {}
-    gen_time = time.time() - start
 
     command = [str(binary), f"+stim={prefix}.stim", f"+exp={prefix}.exp",
                f"+seed={case.seed}", f"+verilator+seed+{case.seed}", *SIM_ARGS, *case.plusargs]
@@ -216,7 +305,7 @@ def run_case(case, binary, build_dir, coverage=False):
         code = None
     log.write_text(" ".join(command) + "\n" + output)
 
-    metrics = {"gen": f"{gen_time:.0f}s", "sim": f"{time.time() - start - gen_time:.0f}s"}
+    metrics = {"gen": gen_time, "sim": f"{time.time() - start:.0f}s"}
     for key, pattern in SUMMARY_PATTERNS:
         match = pattern.search(output)
         if match:
@@ -254,16 +343,14 @@ def select_cases(args):
 
 
 def extra_checks(build_dir, builds):
-    """Model self-checks, unit testbenches and coding-gain checks."""
+    """Model self-checks, unit testbenches and coding-gain checks, slowest
+    first."""
     python = sys.executable
     checks = [
-        ("model_selfcheck", [python, "-m", "pytest", "-q", "-p", "no:cacheprovider",
-                             "dv/model/tests"]),
-        ("unit_ram", ["make", "-C", "dv/unit/ram", f"BUILD_DIR={build_dir}/unit/ram"]),
-        ("unit_interp", ["make", "-C", "dv/unit/interp", "check",
-                         f"BUILD_DIR={build_dir}/unit/interp"]),
         ("unit_recover", ["make", "-C", "dv/unit/recover", "check",
                           f"BUILD_DIR={build_dir}/unit/recover"]),
+        ("unit_interp", ["make", "-C", "dv/unit/interp", "check",
+                         f"BUILD_DIR={build_dir}/unit/interp"]),
         ("unit_regs", ["make", "-C", "dv/unit/regs", "check",
                        f"BUILD_DIR={build_dir}/unit/regs"]),
     ]
@@ -272,7 +359,17 @@ def extra_checks(build_dir, builds):
                        [python, "dv/model/coding_gain.py", "correction", "--build", build]))
         checks.append((f"gain_fixed_point_{build}",
                        [python, "dv/model/coding_gain.py", "compare", "--build", build]))
+    checks += [
+        ("model_selfcheck", [python, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                             "dv/model/tests"]),
+        ("unit_ram", ["make", "-C", "dv/unit/ram", f"BUILD_DIR={build_dir}/unit/ram"]),
+    ]
     return checks
+
+
+# Checks that ran to their own FAIL verdict. Only these count as known failures,
+# so that a crash or a time-out of a listed check still fails the run.
+finished_failing = set()
 
 
 def run_check(name, command, build_dir):
@@ -293,16 +390,75 @@ def run_check(name, command, build_dir):
     if code == 0:
         return True, "", metrics
     lines = [line for line in output.strip().splitlines() if line.strip()]
+    if code == 1 and lines and lines[-1].rstrip().endswith(": FAIL"):
+        finished_failing.add(name)
     return False, first_failure(output) or (lines[-1] if lines else f"exit code {code}"), metrics
 
 
+def default_jobs():
+    """One job per usable core, fewer when memory is short for a model build
+    per job."""
+    try:
+        cores = len(os.sched_getaffinity(0))
+    except AttributeError:
+        cores = os.cpu_count() or 1
+    try:
+        with open("/proc/meminfo") as handle:
+            fields = dict(line.split(":", 1) for line in handle)
+        available = int(fields["MemAvailable"].split()[0]) * 1024
+        cores = min(cores, int(available // JOB_MEMORY))
+    except (OSError, KeyError, ValueError):
+        pass
+    return max(1, cores)
+
+
+# =============================================================================
+# Scheduler
+# =============================================================================
+def schedule(tasks, jobs):
+    """Run tasks on a pool of jobs workers. Each task is (rank, needs, action,
+    finish): it starts when every task in needs has finished, lowest rank first,
+    and finish receives what action returned or the exception it raised."""
+    waiting = {key: set(task[1]) for key, task in tasks.items()}
+    ready = []
+    running = {}
+    order = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        while waiting or ready or running:
+            for key in [key for key, needs in waiting.items() if not needs]:
+                del waiting[key]
+                heapq.heappush(ready, (tasks[key][0], order, key))
+                order += 1
+            if not ready and not running:
+                raise RuntimeError(f"tasks wait on each other: {sorted(waiting)}")
+            while ready and len(running) < jobs:
+                key = heapq.heappop(ready)[2]
+                running[pool.submit(tasks[key][2])] = key
+            done, _ = concurrent.futures.wait(running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                key = running.pop(future)
+                try:
+                    value = future.result()
+                except Exception as error:  # reported by finish, the others still run
+                    value = error
+                tasks[key][3](value)
+                for needs in waiting.values():
+                    needs.discard(key)
+
+
+# =============================================================================
+# Main
+# =============================================================================
 def main():
     parser = argparse.ArgumentParser(description="Run the top-level testbench cases.")
     parser.add_argument("--build-dir", default="build/test", help="folder for models and logs")
     parser.add_argument("--build", choices=BUILDS, action="append", help="select a build")
     parser.add_argument("--case", action="append", help="select a case by name")
-    parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
-                        help="cases run in parallel")
+    parser.add_argument("--jobs", type=int, default=default_jobs(),
+                        help="tasks run in parallel, one per usable core by default")
+    parser.add_argument("--gen-cache", help="folder of generator results kept between runs, "
+                        "<build-dir>/../gen by default")
     parser.add_argument("--no-checks", action="store_true",
                         help="skip the model, unit and coding-gain checks")
     parser.add_argument("--coverage", action="store_true",
@@ -312,65 +468,103 @@ def main():
     build_dir = Path(args.build_dir)
     if not build_dir.is_absolute():
         build_dir = ROOT / build_dir
+    cache_dir = Path(args.gen_cache) if args.gen_cache else build_dir.parent / "gen"
+    if not cache_dir.is_absolute():
+        cache_dir = ROOT / cache_dir
+    cache_dir.mkdir(parents=True, exist_ok=True)
+    model_key = model_digest()
 
     cases, broken = select_cases(args)
 
     known = load_known()
     results = {}
+
+    def is_known(name):
+        return name in known and name in finished_failing
+
     for name, reason in broken:
         results[name] = (False, reason, {})
 
-    # One model per build variant
-    binaries = {}
-    for case in cases:
-        if case.variant in binaries:
-            continue
-        binary, message = build_model(case.variant, case, build_dir, args.coverage)
-        print(f"BUILD {case.variant}: {message}", flush=True)
-        binaries[case.variant] = binary
-
     def report(name):
         passed, reason, metrics = results[name]
-        verdict = "PASS" if passed else ("FAIL (known)" if name in known else "FAIL")
+        verdict = "PASS" if passed else ("FAIL (known)" if is_known(name) else "FAIL")
         line = " ".join([verdict, name] + [f"{key} {value}" for key, value in metrics.items()])
         print(line if passed else f"{line} : {reason}", flush=True)
 
     for name in sorted(results):
         report(name)
 
-    runnable = []
+    tasks = {}
+    binaries = {}
+    generated = {}
+
+    # One model per build variant, the variant with most cases first
+    variants = {}
     for case in cases:
-        if binaries[case.variant] is None:
-            results[case.name] = (False, f"model {case.variant} did not build", {})
-            report(case.name)
-        else:
-            runnable.append(case)
+        variants.setdefault(case.variant, case)
+    counts = {variant: sum(case.variant == variant for case in cases) for variant in variants}
+    for variant, case in variants.items():
+        def finish_build(value, variant=variant):
+            if isinstance(value, Exception):
+                value = (None, f"build failed ({value})")
+            binaries[variant] = value[0]
+            print(f"BUILD {variant}: {value[1]}", flush=True)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_case, case, binaries[case.variant], build_dir,
-                               args.coverage): case
-                   for case in runnable}
-        for future in concurrent.futures.as_completed(futures):
-            case = futures[future]
-            try:
-                results[case.name] = future.result()
-            except Exception as error:  # a crashed case is a failure, the others still run
-                results[case.name] = (False, f"runner error: {error}", {})
+        tasks[("build", variant)] = (
+            (RANK_BUILD, -counts[variant]), (),
+            lambda variant=variant, case=case: build_model(variant, case, build_dir,
+                                                            args.coverage),
+            finish_build)
+
+    # Generation, then simulation once the model is built
+    for case in cases:
+        def finish_gen(value, case=case):
+            if isinstance(value, Exception):
+                value = (False, f"generator failed: runner error: {value}", None)
+            generated[case.name] = value
+
+        def simulate(case=case):
+            passed, reason, gen_time = generated[case.name]
+            if not passed:
+                return False, reason, {}
+            if binaries[case.variant] is None:
+                return False, f"model {case.variant} did not build", {}
+            return run_case(case, binaries[case.variant], build_dir, gen_time, args.coverage)
+
+        def finish_sim(value, case=case):
+            if isinstance(value, Exception):  # a crashed case is a failure
+                value = (False, f"runner error: {value}", {})
+            results[case.name] = value
             report(case.name)
 
+        tasks[("gen", case.name)] = (
+            (RANK_GEN, 0), (),
+            lambda case=case: generate_case(case, build_dir, cache_dir, model_key),
+            finish_gen)
+        tasks[("sim", case.name)] = (
+            (RANK_SIM, 0), (("build", case.variant), ("gen", case.name)),
+            simulate, finish_sim)
+
+    # Model, unit and coding-gain checks
     if not args.no_checks and not args.case:
-        checks = extra_checks(build_dir, args.build or BUILDS)
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            futures = {pool.submit(run_check, name, command, build_dir): name
-                       for name, command in checks}
-            for future in concurrent.futures.as_completed(futures):
-                name = futures[future]
-                results[name] = future.result()
+        for position, (name, command) in enumerate(extra_checks(build_dir,
+                                                                args.build or BUILDS)):
+            def finish_check(value, name=name):
+                if isinstance(value, Exception):
+                    value = (False, f"runner error: {value}", {})
+                results[name] = value
                 report(name)
+
+            tasks[("check", name)] = (
+                (RANK_CHECK, position), (),
+                lambda name=name, command=command: run_check(name, command, build_dir),
+                finish_check)
+
+    schedule(tasks, max(1, args.jobs))
 
     passed = sum(1 for result in results.values() if result[0])
     failed = len(results) - passed
-    unexpected = [name for name, result in results.items() if not result[0] and name not in known]
+    unexpected = [name for name, result in results.items() if not result[0] and not is_known(name)]
     for name in sorted(results):
         if results[name][0] and name in known:
             print(f"NOTE {name} passes but is listed as a known failure")

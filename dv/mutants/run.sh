@@ -7,14 +7,16 @@ set -uo pipefail
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 TABLE=$ROOT/dv/mutants/mutants.tsv
 OUT=$ROOT/build/mutants
-JOBS=4
+GEN_CACHE=$ROOT/build/gen
+JOBS=$(nproc)
 LIMIT=900
 WAIVER_MAX=2
 
-while getopts "t:o:j:" option; do
+while getopts "t:o:g:j:" option; do
   case $option in
     t) TABLE=$(realpath "$OPTARG") ;;
     o) OUT=$(realpath -m "$OPTARG") ;;
+    g) GEN_CACHE=$(realpath -m "$OPTARG") ;;
     j) JOBS=$OPTARG ;;
     *) exit 2 ;;
   esac
@@ -75,7 +77,7 @@ run_unit() {
 run_case() {
   local code
   (cd "$tree" && timeout "$LIMIT" python3 dv/run_tests.py --build-dir "$dir/run" \
-    --case "$test" --no-checks) > "$log" 2>&1
+    --gen-cache "$GEN_CACHE" --case "$test" --no-checks) > "$log" 2>&1
   code=$?
 
   if ((code == 124)) || grep -q "^FAIL $test.*: simulation timed out" "$log"; then
@@ -120,7 +122,7 @@ run_row() {
 }
 
 export -f verdict unit_built run_unit run_case run_row
-export OUT LIMIT ROOT APPLY
+export OUT GEN_CACHE LIMIT ROOT APPLY
 
 # =============================================================================
 # Rows
