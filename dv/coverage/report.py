@@ -153,7 +153,7 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", str(build_dir / "annotated"),
                     "--annotate-min", "1", str(merged)],
                    cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
-    print(f"merged {len(data)} coverage files into {merged.relative_to(ROOT)}")
+    print(f"merged {len(data)} coverage files into {merged}")
 
     points = read_points(merged)
     exclusions = load_exclusions()
@@ -162,8 +162,11 @@ def main():
     totals = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
     missed = []
     excluded_by_file = {}
+    every_point = [0, 0]
     for key, hits in sorted(points.items()):
         path, line, _, kind_name, kind = key
+        every_point[0] += hits > 0
+        every_point[1] += 1
         if path not in excluded_by_file:
             excluded_by_file[path] = excluded_lines(path, exclusions)
         exclusion = excluded_by_file[path].get(line)
@@ -203,6 +206,8 @@ def main():
           f"{grand['branch'][0]:5}/{grand['branch'][1]:<5}  {total_pct:6.1f}% "
           f"{grand['excluded']:5}")
     print(f"lines {line_pct:.1f}%, branches {branch_pct:.1f}%, total {total_pct:.1f}%")
+    print(f"without exclusions {every_point[0]} of {every_point[1]} points, "
+          f"{percent(*every_point):.1f}%")
 
     if args.list_missed or min(line_pct, branch_pct, total_pct) < GOAL:
         print()
