@@ -72,8 +72,6 @@ module rbl_ingest
   logic                       len_err_nxt;
 
   e_t                         beat_e;
-  logic                       position_final;
-  logic                       recv_final_nxt;
   logic                       beat_final;
   logic                       admit_open;
   logic                       admit_open_nxt;
@@ -85,12 +83,9 @@ module rbl_ingest
   logic                       fill_emit;
 
   // The first beat takes its position from the live N_s register, later beats
-  // from the countdown. Only the countdown is tested for position 0, which
-  // keeps i_cfg_n_s off the o_complete path. A frame never starts with N_s
-  // below NSYM + 1 (a_start_length), so its first beat is final only by tlast.
+  // from the countdown.
   assign beat_e          = (frame_state_r == FRAME_IDLE) ? e_t'(i_cfg_n_s - 1'b1) : next_e_r;
-  assign position_final  = (frame_state_r == FRAME_RECV) && (next_e_r == '0);
-  assign beat_final      = i_s_axis_tlast || position_final;
+  assign beat_final      = i_s_axis_tlast || (beat_e == '0);
   assign admit_open      = (admit_wait_r == '0);
 
   // Reset gates tready directly so that no beat is taken during reset.
@@ -117,7 +112,7 @@ module rbl_ingest
       FRAME_IDLE, FRAME_RECV: begin
         if (beat_kept) begin
           next_e_nxt = beat_e - 1'b1;
-          if (position_final) begin
+          if (beat_e == '0) begin
             frame_state_nxt = i_s_axis_tlast ? FRAME_IDLE : FRAME_DROP;
             len_err_nxt     = !i_s_axis_tlast;
           end else if (i_s_axis_tlast) begin
@@ -161,9 +156,6 @@ module rbl_ingest
 
   assign admit_open_nxt = (admit_wait_nxt == '0);
 
-  // Position 0 next, from the countdown alone
-  assign recv_final_nxt = (frame_state_r == FRAME_RECV) && (next_e_r == e_t'(beat_kept));
-
   // Input handshake
   // tready is decided a cycle ahead from the state that the next beat meets,
   // so it never depends on the beat on the port. The scheduler lowers i_allow
@@ -172,7 +164,7 @@ module rbl_ingest
   always_comb begin
     unique case (frame_state_nxt)
       FRAME_IDLE: ready_nxt = i_allow;
-      FRAME_RECV: ready_nxt = !recv_final_nxt || admit_open_nxt;
+      FRAME_RECV: ready_nxt = (next_e_nxt != '0) || admit_open_nxt;
       FRAME_FILL: ready_nxt = 1'b0;
       FRAME_DROP: ready_nxt = 1'b1;
       default:    ready_nxt = 1'b0;
