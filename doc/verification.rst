@@ -287,7 +287,7 @@ Pass 1 (from X)                5 words out, 4 bit-exact, 143 unknown
 Pass 2 (after reset)           5 of 5 words bit-exact, counters equal
 Unknown control outputs        none
 Cycles simulated               6,163
-Wall time of the simulation    158 s
+Wall time of the simulation    96 s on a shared machine
 =============================  =========================================
 
 8. Not covered
