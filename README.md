@@ -46,7 +46,8 @@ flipped positions and the shortened length and hold the counters.
 - Two builds from one RTL top (`rtl/rbl_lcc_top.sv`): `rbl_lcc_255_239`
   (NSYM 16, up to 8 test vectors, one word per 384 cycles) and
   `rbl_lcc_255_223` (NSYM 32, up to 16 test vectors, one word per 1,024
-  cycles). FIELD_POLY, FCR and TAG_W are build parameters.
+  cycles). FIELD_POLY, FCR and TAG_W are build parameters. The tests run
+  FIELD_POLY 0x11D, 0x12B and 0x187, FCR 0, 1, 5 and 7, and TAG_W 8 only.
 - Shortened lengths N_s from NSYM+1 to 255, with pads that never enter the
   unreliable set, and ETA from 0 to ETA_MAX, both sampled per frame.
 - Length errors (early and late tlast) are completed or dropped and flagged.
@@ -69,10 +70,11 @@ registers in `doc/interface.rst`, the design review in
 ## Use
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-Icarus Verilog and Python 3 with numpy, galois, reedsolo and pytest. The
-OpenROAD flow scripts with the IHP SG13G2 PDK (`FLOW_HOME`, `PDK_ROOT`) are
-needed for `make synth`, `make pnr`, `make gls` and for the RAM wrapper
-check, which compares `rbl_ram_sp` with the macro's own Verilog model.
+eqy (for `dv/mutants/prove.sh`), Icarus Verilog and Python 3 with numpy,
+galois, reedsolo and pytest. The OpenROAD flow scripts with the IHP SG13G2
+PDK (`FLOW_HOME`, `PDK_ROOT`) are needed for `make synth`, `make pnr` and
+`make gls`. `make test` also needs Icarus and `PDK_ROOT`, because its RAM
+wrapper check compares `rbl_ram_sp` with the macro's own Verilog model.
 
 | Target | What it runs |
 |---|---|
@@ -81,7 +83,7 @@ check, which compares `rbl_ram_sp` with the macro's own Verilog model.
 | `make test` | model self-checks, unit testbenches, every top-level case in `dv/tests/cases/` on both builds, coding-gain checks |
 | `make formal` | SymbiYosys proofs of the slot scheduler |
 | `make coverage` | line and branch coverage of `rtl/` over every top-level case of both builds, and the cover points of the test plan |
-| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make gain` | coding-gain checks of the model alone |
 | `make sweep` | the SNR sweep that found the committed Eb/N0 constants (outside CI) |
 | `make scale` | the sweep that chose the LLR scaling of the model's quantizer (outside CI) |
@@ -89,9 +91,14 @@ check, which compares `rbl_ram_sp` with the macro's own Verilog model.
 | `make pnr` | layout of every unit of both builds, unit by unit, with `syn/pnr_report.py` checking each run; `make -j N pnr` runs N units at once, `make pnr-UNIT-BUILD` one (outside CI) |
 | `make gls` | the synthesized RS(255,239) netlist in Icarus from an unknown start, on the case `lcc_255_239_gls` (outside CI, after `make synth`) |
 
-CI runs `.ci/run`, which installs the Python packages and calls
-`make lint`, `make elab`, `make formal`, `make coverage`, `make mutants` and
-`make test`. The test command is `make test`.
+CI runs `.ci/run`, which installs the Python packages and ccache and calls
+`make lint`, `make elab`, `make formal`, `make test`, `make coverage` and
+`make mutants`, printing the wall and processor time of each. The test
+command is `make test`. The model's stimulus and expected files are kept in
+`build/gen` under a hash of the case and the model sources, so coverage and
+mutants reuse those of `make test`. `make test`, `make coverage` and
+`make mutants` run one job per usable core by default (`TEST_ARGS=--jobs=N`,
+`COVERAGE_ARGS=--jobs=N`).
 
 ## Measured results
 
@@ -100,28 +107,40 @@ come from simulation and do not depend on the machine.
 
 | Figure | RS(255,239) | RS(255,223) | Target | Measured by |
 |---|---|---|---|---|
+| Top-level cases with every output word bit-exact to the model | 35 of 35 | 34 of 34 | every word | `make test` (`lcc_*`) |
 | Output period, input always valid, random sink ready 75% / 40% | 360 cycles | 961 cycles | 384 / 1,024 | `make test` (`*_throughput`, `*_rate_interp`) |
-| Largest last-in to last-out latency, every case but `*_sink_toggle` | 1,461 cycles | 3,045 cycles | 1,536 / 4,096 | `make test` (`*_early_full`) |
-| Interpolation and selection, error-free word at ETA_MAX | 286 cycles | 806 cycles | 340 / 960 | `make test` (`*_clean_eta_max`) |
-| Re-encoder, every word | 108 cycles | 332 cycles | 200 / 500 | `make test` (assertion `a_latency` of `rbl_reencoder` on every word of every case) |
-| Words with some vector at most t errors that are corrected (10,000 model words) | 100% | 100% | 99% | `make test` (`gain_correction_*`) |
+| Largest last-in to last-out latency, every case but `*_sink_toggle`, words in flight through a full sink stall left out | 1,461 cycles | 3,045 cycles | 1,536 / 4,096 | `make test` (`*_early_full`) |
+| Interpolation and selection, error-free word at ETA_MAX | 286 cycles | 806 cycles | stage budget 340 / 960 | `make test` (`*_clean_eta_max`) |
+| Re-encoder, every word | 108 cycles | 332 cycles | stage budget 200 / 500 | `make test` (assertion `a_latency` of `rbl_reencoder` on every word of every case) |
+| Words with some vector at most t errors that are corrected (10,002 model words) | 100% | 100% | 99% | `make test` (`gain_correction_*`) |
 | Fixed-point / floating-point frame failures, 5,000 frames at 1% floating FER, 2.5 LLR steps per natural unit | 40 / 36 | 69 / 64 | within 10% | `make test` (`gain_fixed_point_*`) |
 | Line and branch coverage of `rtl/` (91 points excluded with reasons, 98.8% without) | 100%, 100% | | 90% | `make coverage` |
 | Cover points of the test plan hit | 18 of 18 | 18 of 18 | all | `make coverage` |
-| Mutants killed (deliberate test bugs applied to a copy) | 29 of 30, one proved equivalent by eqy | | | `make mutants` |
+| Mutants killed (deliberate test bugs applied to a copy) | 29 of 30, and m29 marked equivalent in the table | | | `make mutants` |
 | Slot scheduler proofs (ordering, ownership, nothing lost, every word freed within 28 cycles under the stated environment) | unbounded, pass | | | `make formal` |
-| Standard cells after synthesis | 77,107 | 110,313 | | `make synth` |
+| Cells after synthesis, the six SRAM macros included | 77,107 | 110,313 | | `make synth` |
 | Area after synthesis, SRAM macros included | 1.12 mm2 | 1.53 mm2 | | `make synth` |
 | Worst setup slack at the slow corner, before placement | +3.75 ns | +3.05 ns | >= 0 at 80 MHz | `make synth` |
 | Paths from the input stream's payload to its tready, from the output stream's tready to its outputs | none | none | none | `make synth` |
-| Gate-level run of the synthesized netlist from X, case `lcc_255_239_gls` (5 words, 6,163 cycles) | pass | | bit-exact, control outputs known | `make gls` |
+| Gate-level run of the synthesized netlist, case `lcc_255_239_gls` (5 words, 6,163 cycles) | pass: control outputs known in every cycle from the start from X, second pass bit-exact | | bit-exact, control outputs known | `make gls` |
 
+The latency bound holds while the sink is ready on a random 75% (RS(255,239))
+or 40% (RS(255,223)) of cycles, as the specification states in section 5.
 The cases `*_sink_toggle` hold the sink ready on every other cycle, below
 the rated 75% of RS(255,239), and their latency (2,305 and 2,604 cycles) is
-not checked against the bound. The synthesis slack is taken on the netlist
+not checked against the bound. The cases `*_sink_stall` and `*_early_full`
+stop the sink for 1,500 to 4,000 cycles, and the 8 or 10 words in flight
+through the stall wait it out. Their latency is printed but not checked
+against the bound (up to 2,456 and 5,716 cycles in `*_sink_stall`, 4,305
+and 10,267 in `*_early_full`). The mutant m29 survives its test, and
+`dv/mutants/prove.sh m29` proves it equivalent with eqy, which `make mutants`
+does not run. The proof was run by hand for NSYM 16 and NSYM 32.
+
+The synthesis slack is taken on the netlist
 before placement, with no wire parasitics and with the reset paths into
-registers excluded, so it is an early figure. In the gate-level run, word 0 of the first pass after the start
-from X holds 137 unknown data bits, and 6 counter bits are unknown. They come
+registers excluded, so it is an early figure. In the gate-level run, word 0
+of the first pass after the start from X holds 137 unknown data bits, and 6
+counter bits are unknown. They come
 from X-pessimism of the cell models around the syndrome registers of
 `rbl_outcheck`, whose start value the RTL discards. The run therefore
 repeats the case after a second reset and requires that pass to be
@@ -175,11 +194,15 @@ given below, one row per unit and build.
 | Unit | Build | Cells | Area (um2) | Setup slow (ns) | Setup fast (ns) | Hold slow (ns) | Hold fast (ns) | DRC | Routed | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | ctrl | 255_239 | 3,648 | 59,510 | +0.945 | +1.713 | +0.425 | +0.184 | 0 | yes | pass |
+| ctrl | 255_223 | 3,687 | 59,804 | +1.000 | +1.729 | +0.445 | +0.186 | 0 | yes | pass |
 | ingest | 255_239 | 4,068 | 64,714 | +0.384 | +2.266 | +0.268 | +0.180 | 0 | yes | pass |
+| ingest | 255_223 | 7,166 | 116,082 | +0.487 | +2.300 | +0.244 | +0.164 | 0 | yes | pass |
 | outcheck | 255_239 | 2,904 | 99,185 | +1.555 | +2.267 | +0.398 | +0.144 | 0 | yes | pass |
+| outcheck | 255_223 | 4,284 | 118,860 | +1.504 | +2.251 | +0.431 | +0.151 | 0 | yes | pass |
+| recover | 255_239 | 4,691 | 75,120 | +2.330 | +2.866 | +0.315 | +0.184 | 0 | yes | pass |
+| recover | 255_223 | 7,483 | 116,263 | +2.338 | +2.871 | +0.504 | +0.174 | 0 | yes | pass |
 | select | 255_239 | 6,484 | 100,803 | +2.934 | +4.767 | +0.411 | +0.176 | 0 | yes | pass |
 | word_buf | 255_239 | 694 | 120,080 | +2.369 | +4.436 | +0.521 | +0.203 | 0 | yes | pass |
-| recover | 255_223 | 7,483 | 116,263 | +2.338 | +2.871 | +0.504 | +0.174 | 0 | yes | pass |
 | word_buf | 255_223 | 694 | 120,080 | +2.369 | +4.436 | +0.521 | +0.203 | 0 | yes | pass |
 
 Cells count the standard cells after routing, hold buffers included and
@@ -189,23 +212,28 @@ leaves the macro 5.0 ns after the clock and then passes a 4-to-1
 multiplexer. Its boundary budget then moved to the SRAM side, because
 `rbl_recover` registers that data as it arrives, and the second run passed.
 `rbl_word_buf` has no build parameters, so its 255_223 run lays out the same
-netlist.
+netlist. The first run of `ingest` of RS(255,223) was stopped after 19
+repair passes of detailed routing had left the same 21 Metal3 spacing faults,
+between east-edge pins and the VDD via stacks where the Metal1 rails meet the
+core ring. Its pins now sit on the north and south edges (`syn/config.mk`).
 
-The first run of `ingest` of RS(255,223) was stopped in detailed routing
-after 19 repair passes had left the same 21 Metal3 spacing faults, between
-east-edge pins and the VDD via stacks where
-the Metal1 rails meet the core ring. Its pins were then moved to the north
-and south edges (`syn/config.mk`), and the second run had routed with no
-violation when this table was written, before its final report. The
-RS(255,239) `ingest` run above already had this pin placement. The worst
-setup path of `ingest` runs from i_cfg_n_s through the first-beat position
-to o_complete, which leaves it the smallest margin of the units so far.
-`interp` and `reencoder` of RS(255,223) were stopped in the first
-optimization pass of detailed routing after about an hour, with the machine
-shared by several runs, to let smaller units run. `select` of RS(255,223)
-was still running. `interp`, `reencoder` and `recover` of RS(255,239) and
-`ctrl` and `outcheck` of RS(255,223) have not been laid out. Release 1.0
-waits for these runs.
+The following runs did not finish detailed routing, so they have no timing
+or final DRC figure. The count given is the router's violation count after
+its last completed pass, mostly Metal2 shorts and spacing faults.
+
+| Unit | Build | Cells at routing | Runs | Router violations, last completed pass | Last run |
+|---|---|---|---|---|---|
+| interp | 255_239 | 19,143 | 1 | 13,027 after the first pass | stopped in the second pass |
+| interp | 255_223 | 26,903 | 2 | 18,842 after the first pass | stopped in the second pass |
+| reencoder | 255_239 | 13,502 | 1 | 10,328 after the first pass | stopped in the second pass |
+| reencoder | 255_223 | 21,519 | 2 | 17,091 after the first pass | stopped in the second pass |
+| select | 255_223 | 9,712 | 2 | 4,121 after the second pass (4,180 and 4,199 in the run at 40%) | stopped in the third pass |
+
+The two `select` runs of RS(255,223) differ in core size: the first at 40%
+utilization and a placement density of 0.60, the second at 30% and 0.45
+(`syn/config.mk`). The second run of `interp` and `reencoder` of RS(255,223)
+repeated the first, which had been stopped in the same pass. Cells at routing
+are the instances of the global-routing stage, hold buffers included.
 
 ## Known issues
 
@@ -215,19 +243,38 @@ waits for these runs.
   variants decode the same noise realizations from seed 4421, and 14 frames
   disagree (9 fail in the fixed-point model only, 5 in the floating-point
   model only). The check stays in `make test` as a known failure
-  (`dv/tests/known_failures.txt`).
-- Layout (`make pnr`) has passed for seven of the sixteen unit runs, and the
-  others have not finished or have not run (section Layout). Release 1.0
-  needs all of them.
-- The hold budget of the unit boundaries costs hold buffers on registers
-  that take a boundary input directly. The stopped RS(255,223) runs of
-  `interp` and `reencoder` inserted 3,332 and 1,570 of them in clock tree
-  synthesis.
+  (`dv/tests/known_failures.txt`). No systematic loss of the fixed-point
+  model is seen: with 14 disagreeing frames the difference of the two counts
+  has a standard deviation of about 3.7 frames, and on the 20,000 frames of
+  `make scale` at the same SNR and scaling the two models fail 181 and 179.
+- The latency bound is not met by the words in flight through a full sink
+  stall (up to 10,267 cycles in `lcc_255_223_early_full`) or with the sink
+  ready on every other cycle in RS(255,239) (2,305 cycles). The
+  specification rates latency with the sink ready on a random 75% or 40% of
+  cycles, and the testbench checks the bound only there.
+- Layout (`make pnr`) has not passed for `interp` and `reencoder` of both
+  builds and for `select` of RS(255,223). Detailed routing did not converge
+  in the runs made, which left thousands of router violations, mostly
+  Metal2 shorts and spacing faults (section Layout, second table).
+  `interp`, `reencoder` and `select` of RS(255,223) have had two runs each,
+  `interp` and `reencoder` of RS(255,239) one. The block is not released
+  until these units route.
+- The hold budget of the unit boundaries (minimum input delay 0 and the
+  flow's 0.2 ns hold margin) costs hold buffers on registers that take a
+  boundary input directly, and these crowd the routing of the larger units.
+  Clock tree synthesis inserted 3,332 of them in `interp` and 1,570 in
+  `reencoder` of RS(255,223), 1,784 and 881 in RS(255,239), and 1,419 in
+  `select` of RS(255,223) (`make pnr`, log of stage 4_1_cts).
 - `ingest` decides whether the first beat of a frame ends it from tlast and
   from i_cfg_n_s, although N_s of at least NSYM+1 never ends a frame at its
   first beat. That comparison sits on the unit's worst setup path
-  (i_cfg_n_s to o_complete, +0.384 ns at the slow corner in RS(255,239)),
-  and taking it out of the first-beat test would shorten the path.
+  (i_cfg_n_s to o_complete, +0.384 ns at the slow corner in RS(255,239)).
+  A form that tests only the registered countdown passed `make lint`,
+  `make elab`, `make test`, `make coverage`, the ingest mutants and a Yosys
+  equivalence check against the present logic over the legal N_s range, and
+  its RS(255,239) layout had +2.243 ns. Its synthesized netlist failed
+  `make gls`, with unknown data in 4 of 5 words of the second pass, so the
+  present form was kept until the cause is found.
 - The gate-level run from X cannot resolve the first word through the
   syndrome registers of `rbl_outcheck`, which have no reset, so that word is
   compared bit-exact only in the second pass after a further reset.
@@ -236,14 +283,18 @@ waits for these runs.
 
 ## What was run
 
-The landing was checked by `.ci/run` on a clean clone: `make lint`,
-`make elab`, `make formal`, `make coverage` (69 cases per build variant),
-`make mutants` (29 of 30 killed, one equivalent) and `make test` (77 passed,
-and the known failure `gain_fixed_point_255_239`). It took 52 minutes on a
-machine shared with four layout runs, and 18 minutes alone before the nine
-new cases were added. `make synth` ran on both builds and `make gls` on the
-RS(255,239) netlist, both passing. `make scale` ran once over the extended
-grid. `make pnr` ran for the units given under Layout. Not run: the
-gate-level simulation of a routed netlist, the RS(255,223) netlist in Icarus,
-DRC and LVS sign-off decks outside the flow's own router checks, and the
-layout of the whole block at once.
+This state was checked by `.ci/run` on a clean clone with an empty HOME:
+`make lint`, `make elab`, `make formal`, `make test` (77 passed, and the
+known failure `gain_fixed_point_255_239`), `make coverage` (69 cases over
+the six build variants) and `make mutants` (29 of 30 killed, m29 marked
+equivalent). It took 9 minutes of wall time and 57 minutes of processor time
+on 8 cores, so about 29 minutes on the 2 cores of a small CI machine. `make
+synth` and `make gls` ran on the RS(255,239) netlist of this RTL and passed.
+The RS(255,223) synthesis figures come from the same RTL. `make pnr` ran for
+every unit of both builds, with the results and the unfinished runs given
+under Layout. The mutant m29 was proved
+equivalent by `dv/mutants/prove.sh` for NSYM 16 and 32. `make scale` was not
+run again for this state, and its pick does not depend on the RTL. Not run:
+the gate-level simulation of a routed netlist, the RS(255,223) netlist in
+Icarus, DRC and LVS sign-off decks outside the flow's own router checks, and
+the layout of the whole block at once.
