@@ -202,28 +202,28 @@ module rbl_interp_tb
   // In an error-free word one polynomial grows to w(x) while the other stays y,
   // so forward step s reads ceil((s + 2) / 2) pairs. A unified iteration reads
   // ceil((d_x + 1) / 2) pairs with d_x one above the larger weight.
+  // Forward steps of an error-free word, the longest they can be
+  function automatic int forward_worst_cycles();
+    int cycles;
+    cycles = 0;
+    for (int s = 0; s < NSYM; s++) cycles += (s + 3) / 2 + P;
+    return cycles;
+  endfunction
+
   function automatic int error_free_cycles();
     int cycles;
-    cycles = 1;
-    for (int s = 0; s < NSYM; s++) cycles += (s + 3) / 2 + P;
+    cycles = 1 + forward_worst_cycles();
     for (int v = 1; v < (1 << word_eta); v++) cycles += (expect_top[v-1] + 3) / 2 + P;
     return cycles;
   endfunction
 
   function automatic int worst_cycles(input int eta_value);
-    int cycles;
-    cycles = 1;
-    for (int s = 0; s < NSYM; s++) cycles += (s + 3) / 2 + P;
-    cycles += ((1 << eta_value) - 1) * (T + 1 + P);
-    return cycles;
+    return 1 + forward_worst_cycles() + ((1 << eta_value) - 1) * (T + 1 + P);
   endfunction
 
   // Forward steps, then the counter paced by one count per vector
   function automatic int stage_cycles();
-    int cycles;
-    cycles = 6 + VECTORS * SELECT_COUNT;
-    for (int s = 0; s < NSYM; s++) cycles += (s + 3) / 2 + P;
-    return cycles;
+    return forward_worst_cycles() + 6 + VECTORS * SELECT_COUNT;
   endfunction
 
   function automatic int iteration_cycles(input int top);
