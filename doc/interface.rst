@@ -40,6 +40,28 @@ are both high. The input stream never has to hold data stable on its own
 account, and the output stream keeps tdata, tuser and tlast stable while
 tvalid is high and tready is low.
 
+Five outputs depend on inputs in the same cycle, through the combinational
+paths listed below. They must be timed together with the logic that drives
+the inputs and receives the outputs outside the block.
+
+=================  ==========================  ===========================================
+Output             Inputs                      Logic
+=================  ==========================  ===========================================
+o_pready           i_rst_n                     equal to i_rst_n
+o_s_axis_tready    i_rst_n                     i_rst_n AND a register
+o_m_axis_tvalid    i_rst_n                     i_rst_n AND a register
+o_prdata           i_rst_n, i_psel, i_penable  registered read data, zero outside an
+                                               access phase
+o_pslverr          i_rst_n, i_psel, i_penable  registered error flag in an access phase,
+                                               or an access phase without a setup phase
+=================  ==========================  ===========================================
+
+The i_rst_n term holds o_pready, o_s_axis_tready and o_m_axis_tvalid low in
+every reset cycle (section 6). The APB address, direction, write data and
+strobes are decoded in the setup phase and registered, so in the access phase
+only i_rst_n, i_psel and i_penable act on the outputs. In both builds no other
+input reaches an output in the same cycle.
+
 The values of NSYM, ETA_MAX, WORD_PERIOD, ADMIT_PERIOD and the latency bound
 for each build are given in the parameter table of "Rabaul-LCC Decoder
 Specification", section 1, and TAG_W (default 8), FCR and FIELD_POLY in the
@@ -100,18 +122,22 @@ frame until one cycle after the block can take a new word
 Within a frame, tready is therefore high at beats 1 to N_s - 2, and after a
 frame without tlast on beat N_s - 1 it is high for every dropped beat. The
 block can take a new word when a word slot is free and the previous word has
-left ingest. A word holds a slot from its first beat until recovery has read
-its symbols, and there are four slots. The ingest stage finishes a word 3
-cycles after its last symbol (beat N_s - 1 or the last fill symbol, in cycle
-L), or at its completion K if that is later, as section 5 of the specification
-gives. The word leaves ingest 2 cycles after that, in the cycle after the
-re-encoder has taken it, so no sooner than L + 5 and K + 2. While the word
-ahead of it is still in the re-encoder, it leaves 2 cycles after that word
-moves on to interpolation, an event that the ports do not show. tready rises
-for the next first beat 1 cycle after the block can take a new word, and not
-before D + 1, where D is the cycle of the accepted tlast beat that ends a run
-of dropped beats (D = K when there is none). With the block otherwise idle,
-this is cycle max(L + 6, K + 3, D + 1) exactly.
+left ingest. There are four slots. A word holds its slot from its first beat
+until recovery has finished the word, 9 cycles after recovery has read its
+last symbol, and the slot is free from the next cycle. The ingest stage
+finishes a word 3 cycles after its last symbol (beat N_s - 1 or the last fill
+symbol, in cycle L), or at its completion K if that is later, as section 5 of
+the specification gives. The word leaves ingest 2 cycles after that, in the
+cycle after the re-encoder has taken it, so no sooner than L + 5 and K + 2.
+While the word ahead of it is still in the re-encoder, it leaves 2 cycles
+after that word moves on to interpolation, an event that the ports do not
+show. tready rises for the next first beat 1 cycle after the block can take a
+new word, and not before D + 1, where D is the cycle of the accepted tlast
+beat that ends a run of dropped beats (D = K when there is none). With the
+block otherwise idle, this is cycle max(L + 6, K + 3, D + 1) exactly. When
+all four slots are taken, tready rises no sooner than 2 cycles after recovery
+has finished the oldest word, which is 11 cycles after recovery has read the
+last symbol of that word.
 
 Each LLR is expected at the scaling given in section 2.4 of the
 specification.

@@ -274,15 +274,22 @@ Stages 2, 3 and 4 share one hand-off protocol with rbl_slot_sched. A one-cycle
 ``i_start`` pulse starts a unit, and the unit copies what it needs from the
 result ports of the previous stage in that cycle. The unit answers with a
 one-cycle ``o_done`` pulse. Its result ports are stable from ``o_done`` until
-its next ``i_start``. A start never arrives while the unit is busy, and it
-may arrive in the cycle of the unit's own ``o_done``.
+its next ``i_start``. A start never arrives while the unit is busy, nor in
+the cycle of the unit's own ``o_done``. Interpolation, selection and recovery
+are already idle in that cycle. The re-encoder is not, because it raises
+``o_done`` in the last cycle of its drain state, and it can take a start only
+from the next cycle. Every unit asserts that a start finds it idle.
 
-Each stage is IDLE, BUSY or HELD (done, result not yet copied). The scheduler
-starts stage k+1 when stage k is HELD and stage k+1 is IDLE, and stage 4 also
-needs a free output slot. Stage k returns to IDLE in the cycle stage k+1
-starts. Stage 1 is started by the first beat of a frame, which ingest accepts
-only when a word slot was free and stage 1 was IDLE in the previous cycle
-(4.4). Words therefore move strictly in arrival order.
+Each stage is IDLE, BUSY or HELD (done, result not yet copied), and the
+scheduler keeps these states in registers. It starts stage k+1 when stage k is
+HELD and stage k+1 is IDLE, and stage 4 also needs a free output slot. Stage k
+moves from HELD to IDLE at the end of the cycle in which stage k+1 starts.
+Stage 4 has no successor and moves from BUSY to IDLE at its ``o_done``. A unit
+is therefore started again no sooner than one cycle after its ``o_done`` in
+stage 4 and two cycles after it in stages 2 and 3. Stage 1 is started by the
+first beat of a frame, which ingest accepts only when a word slot was free and
+stage 1 was IDLE in the previous cycle (4.4). Words therefore move strictly in
+arrival order.
 
 The results handed from stage to stage are listed below.
 
@@ -306,15 +313,16 @@ output check as a stream in ascending e, one symbol per cycle at most.
 --------------------------
 
 There are four word slots, used round robin. A slot is taken when ingest
-accepts the first beat of a frame and freed when recovery has read its last
-symbol. Each slot has one 256 x 16 single-port RAM (rbl_ram_sp, one
-RM_IHPSG13_1P_256x16 macro). The low byte holds r_e and the high byte ehat_e,
-written with the bit mask. Only the stage that owns a slot addresses its RAM,
-so no port is ever shared. Recovery reads ehat_e only where
-w(alpha^e) = 0, so stale high bytes at R positions are harmless. The output
-buffer has two slots of the same RAM holding {c_e, r_e}, written by recovery
-and read by the streamer in transmission order. SRAM read data is registered
-before it enters any general multiplier.
+accepts the first beat of a frame. It is released by the ``o_done`` of
+recovery, which comes 9 cycles after recovery has read the last symbol of the
+slot, and is free from the next cycle. Each slot has one 256 x 16 single-port
+RAM (rbl_ram_sp, one RM_IHPSG13_1P_256x16 macro). The low byte holds r_e and
+the high byte ehat_e, written with the bit mask. Only the stage that owns a
+slot addresses its RAM, so no port is ever shared. Recovery reads ehat_e only
+where w(alpha^e) = 0, so stale high bytes at R positions are harmless. The
+output buffer has two slots of the same RAM holding {c_e, r_e}, written by
+recovery and read by the streamer in transmission order. SRAM read data is
+registered before it enters any general multiplier.
 
 Each word slot has a context written when the first beat is accepted. It holds
 the tag and the ETA and N_s values sampled in that cycle, and the length-error
