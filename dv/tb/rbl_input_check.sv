@@ -87,12 +87,20 @@ module rbl_input_check
   int unsigned exact_rises       = 0;
   int unsigned busy_refusals     = 0;
   int unsigned early_when_full   = 0;
+  int unsigned status_meetings   = 0;
+  int unsigned drop_resets       = 0;
+  int unsigned fill_resets       = 0;
+  int unsigned pending_resets    = 0;
   bit          early_last        = 1'b0;
   bit          trace             = 1'b0;
+  string       reset_in          = "";
 
   initial begin
     foreach (low_cycles[i]) low_cycles[i] = 0;
     trace = $test$plusargs("input_trace");
+    void'($value$plusargs("reset_in=%s", reset_in));
+    if (reset_in != "" && reset_in != "drop")
+      tb_error($sformatf("unknown +reset_in=%s", reset_in));
   end
 
   function automatic void violation(string text);
@@ -175,6 +183,7 @@ module rbl_input_check
     if (!completes) return;
 
     completions++;
+    if (i_m_tvalid && i_m_tready && i_m_tlast) status_meetings++;
     if (position == frame_ns - 1) begin
       if (have_previous && cycle < opening())
         violation($sformatf("beat N_s-1 taken %0d cycles after the previous completion",
@@ -224,6 +233,13 @@ module rbl_input_check
     if (merged >= NSYM + 1 && merged <= 255) ns_register = int'(merged);
   endfunction
 
+  // State of the input met by the first cycle of a reset
+  function automatic void note_reset(int unsigned cycle);
+    if (state == INPUT_DROP) drop_resets++;
+    if (fill_left > 0) fill_resets++;
+    if (have_previous && previous_done > cycle) pending_resets++;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Per-cycle check
   // ---------------------------------------------------------------------------
@@ -236,6 +252,7 @@ module rbl_input_check
   always @(negedge i_clk) begin
     cause_e cause;
     if (!i_rst_n) begin
+      if (!reset_before) note_reset(i_cycle);
       state         = INPUT_IDLE;
       position      = 0;
       fill_left     = 0;
@@ -310,7 +327,15 @@ module rbl_input_check
             busy_refusals,
             violations
             ));
+    tb_info($sformatf(
+            "input: %0d completing beats met a status beat, resets met %0d dropping, %0d filling, %0d pending",
+            status_meetings,
+            drop_resets,
+            fill_resets,
+            pending_resets
+            ));
     if (completions == 0) tb_error("input check saw no completed frame");
+    if (reset_in == "drop" && drop_resets == 0) tb_error("no reset met a frame dropping beats");
   endfunction
 
 endmodule
