@@ -1,4 +1,6 @@
-rbl_gls_source.sv
-rbl_gls_sink.sv
-rbl_gls_apb.sv
++define+RBL_GLS
+rbl_gls_pkg.sv
+../tb/rbl_axis_source.sv
+../tb/rbl_axis_sink.sv
+../tb/rbl_apb_master.sv
 rbl_gls_tb.sv

@@ -34,6 +34,7 @@ module rbl_gls_tb;
   localparam int ITEM_MAX      = 16384;
   localparam int BEAT_MAX      = 16384;
   localparam int LINE_MAX      = 2048;
+  localparam int GAP_MAX       = 4;
 
   // ---------------------------------------------------------------------------
   // Clock, cycle count and reset
@@ -103,11 +104,13 @@ module rbl_gls_tb;
   // ---------------------------------------------------------------------------
   // Bus-functional models
   // ---------------------------------------------------------------------------
-  rbl_gls_source #(
-    .DATA_W (IN_DATA_W),
-    .TAG_W  (TAG_W)
+  rbl_axis_source #(
+    .DATA_W       (IN_DATA_W),
+    .TAG_W        (TAG_W),
+    .UNKNOWN_IDLE (1'b0)
   ) u_source (
     .i_clk    (clk),
+    .i_cycle  (cycle),
     .o_tvalid (s_tvalid),
     .i_tready (s_tready),
     .o_tdata  (s_tdata),
@@ -115,7 +118,7 @@ module rbl_gls_tb;
     .o_tlast  (s_tlast)
   );
 
-  rbl_gls_sink #(
+  rbl_axis_sink #(
     .DATA_W (OUT_DATA_W),
     .TAG_W  (TAG_W)
   ) u_sink (
@@ -128,11 +131,13 @@ module rbl_gls_tb;
     .i_tlast  (m_tlast)
   );
 
-  rbl_gls_apb #(
-    .ADDR_W (ADDR_W),
-    .DATA_W (DATA_W)
+  rbl_apb_master #(
+    .ADDR_W       (ADDR_W),
+    .DATA_W       (DATA_W),
+    .UNKNOWN_IDLE (1'b0)
   ) u_apb (
     .i_clk     (clk),
+    .i_cycle   (cycle),
     .o_psel    (psel),
     .o_penable (penable),
     .o_pwrite  (pwrite),
@@ -204,7 +209,7 @@ module rbl_gls_tb;
     int unsigned total;
     if (finished) return;
     finished = 1'b1;
-    total    = errors + u_sink.errors + u_apb.errors;
+    total    = errors + rbl_gls_pkg::tb_error_count;
     if (pass == 1) begin
       first_words = words_out;
       first_exact = words_exact;
@@ -469,7 +474,7 @@ module rbl_gls_tb;
   task automatic reg_write(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] value,
                            input string name);
     logic failed;
-    u_apb.write(addr, value, failed);
+    u_apb.write(addr, value, '1, failed);
     if (failed !== 1'b0) error($sformatf("%0s: write %h = %h gave error %b", name, addr, value, failed));
   endtask
 
@@ -508,7 +513,8 @@ module rbl_gls_tb;
   // ---------------------------------------------------------------------------
   // Settings are written between frames
   task automatic run_pass(input int number);
-    int setting;
+    int          setting;
+    int unsigned accepted;
     pass        = number;
     strict      = (number == 2);
     beats_seen  = 0;
@@ -522,7 +528,7 @@ module rbl_gls_tb;
         reg_write(REG_ETA, 32'(setting / 256), "ETA from stimulus");
         reg_write(REG_NS, 32'(setting % 256), "NS from stimulus");
       end else begin
-        u_source.send(item_data[index], item_user[index], item_last[index]);
+        u_source.send(item_data[index], item_user[index], item_last[index], accepted);
         if (item_last[index]) words_in++;
       end
     end
@@ -561,9 +567,11 @@ module rbl_gls_tb;
     $display("gls: %0d words, %0d stimulus items, %0d expected beats, reset %0d cycles, sink %0d%%",
              word_count, item_count, exp_count, reset_cycles, sink_pct);
 
-    u_source.seed    = seed;
-    u_source.gap_pct = src_gap_pct;
-    u_sink.set_ready(sink_pct, seed + 1);
+    u_source.set_seed(seed);
+    u_source.set_gaps(src_gap_pct, GAP_MAX);
+    u_sink.set_seed(seed + 1);
+    u_sink.set_random(sink_pct);
+    u_apb.prot_value = 0;
 
     // reset from the unknown initial state
     @(posedge clk);

@@ -2,11 +2,22 @@
 // rbl_apb_master.sv : APB4 master bus-functional model
 // =============================================================================
 
+`timescale 1ns / 1ps
+
+// UNKNOWN_IDLE drives pwdata unknown outside a write. The gate-level
+// testbench clears it, because an unknown input would spread through the
+// netlist and hide the unknown values that come from its state.
 module rbl_apb_master
+`ifdef RBL_GLS
+  import rbl_gls_pkg::*;
+`else
   import rbl_tb_pkg::*;
+`endif
 #(
-  parameter int ADDR_W = 12,
-  parameter int DATA_W = 32
+  parameter int ADDR_W       = 12,
+  parameter int DATA_W       = 32,
+  parameter int STRB_W       = DATA_W / 8,
+  parameter bit UNKNOWN_IDLE = 1'b1
 ) (
   input  logic              i_clk,
   input  int unsigned       i_cycle,
@@ -15,7 +26,7 @@ module rbl_apb_master
   output logic              o_pwrite,
   output logic [ADDR_W-1:0] o_paddr,
   output logic [DATA_W-1:0] o_pwdata,
-  output logic [3:0]        o_pstrb,
+  output logic [STRB_W-1:0] o_pstrb,
   output logic [2:0]        o_pprot,
   input  logic [DATA_W-1:0] i_prdata,
   input  logic              i_pready,
@@ -44,7 +55,7 @@ module rbl_apb_master
   // The slave has no wait states, so a low pready in the access phase is
   // reported. The transfer then waits a few more cycles before giving up.
   task automatic transfer(input logic write, input logic [ADDR_W-1:0] addr,
-                          input logic [DATA_W-1:0] wdata, input logic [3:0] strb,
+                          input logic [DATA_W-1:0] wdata, input logic [STRB_W-1:0] strb,
                           output logic [DATA_W-1:0] rdata, output logic error);
     int waits;
     wait (!busy);
@@ -54,9 +65,11 @@ module rbl_apb_master
     o_penable = 1'b0;
     o_pwrite  = write;
     o_paddr   = addr;
-    o_pwdata  = write ? wdata : {DATA_W{1'bx}};
-    o_pstrb   = write ? strb : 4'b0000;
+    o_pstrb   = write ? strb : '0;
     o_pprot   = prot_value < 0 ? 3'($urandom_range(7)) : 3'(prot_value);
+    if (write) o_pwdata = wdata;
+    else if (UNKNOWN_IDLE) o_pwdata = {DATA_W{1'bx}};
+    else o_pwdata = '0;
     @(posedge i_clk);
     #1;
 
@@ -64,7 +77,7 @@ module rbl_apb_master
     waits     = 0;
     forever begin
       @(negedge i_clk);
-      if (i_pready) break;
+      if (i_pready === 1'b1) break;
       waits++;
       if (waits == 1) tb_error($sformatf("APB wait state at address %03x", addr));
       if (waits == WAIT_LIMIT) begin
@@ -82,12 +95,12 @@ module rbl_apb_master
     #1;
     o_psel    = 1'b0;
     o_penable = 1'b0;
-    o_pwdata  = {DATA_W{1'bx}};
     busy      = 1'b0;
+    if (UNKNOWN_IDLE) o_pwdata = {DATA_W{1'bx}};
   endtask
 
   task automatic write(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data,
-                       input logic [3:0] strb, output logic error);
+                       input logic [STRB_W-1:0] strb, output logic error);
     logic [DATA_W-1:0] unused;
     transfer(1'b1, addr, data, strb, unused, error);
   endtask
@@ -102,7 +115,7 @@ module rbl_apb_master
     o_pwrite  = 1'b1;
     o_paddr   = addr;
     o_pwdata  = data;
-    o_pstrb   = 4'hF;
+    o_pstrb   = '1;
   endtask
 
   task automatic release_bus();
@@ -113,7 +126,7 @@ module rbl_apb_master
 
   task automatic read(input logic [ADDR_W-1:0] addr, output logic [DATA_W-1:0] data,
                       output logic error);
-    transfer(1'b0, addr, '0, 4'b0000, data, error);
+    transfer(1'b0, addr, '0, '0, data, error);
   endtask
 
 endmodule

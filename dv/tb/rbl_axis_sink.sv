@@ -2,8 +2,14 @@
 // rbl_axis_sink.sv : AXI4-Stream sink bus-functional model
 // =============================================================================
 
+`timescale 1ns / 1ps
+
 module rbl_axis_sink
+`ifdef RBL_GLS
+  import rbl_gls_pkg::*;
+`else
   import rbl_tb_pkg::*;
+`endif
 #(
   parameter int DATA_W = 16,
   parameter int TAG_W  = 8
@@ -29,6 +35,8 @@ module rbl_axis_sink
   int unsigned beats         = 0;
   int unsigned ready_cycles  = 0;
   int unsigned active_cycles = 0;
+  bit          seeded        = 1'b0;
+  int          seed;
 
   initial o_tready = 1'b0;
 
@@ -47,6 +55,18 @@ module rbl_axis_sink
   task automatic set_toggle();
     mode = READY_TOGGLE;
   endtask
+
+  // Random ready then comes from a sequence of this model alone, which
+  // repeats in Icarus for a given seed
+  task automatic set_seed(input int value);
+    seed   = value;
+    seeded = 1'b1;
+  endtask
+
+  function automatic int unsigned draw(input int unsigned high, input int unsigned low);
+    if (!seeded) return $urandom_range(high, low);
+    return low + {$random(seed)} % (high - low + 1);
+  endfunction
 
   // Holds ready low for the given number of cycles, then returns
   task automatic stall(input int cycles);
@@ -71,7 +91,7 @@ module rbl_axis_sink
         stall_left = stall_left - 1;
       end else begin
         case (mode)
-          READY_RANDOM: o_tready = ($urandom_range(99) < ready_pct);
+          READY_RANDOM: o_tready = (draw(99, 0) < ready_pct);
           READY_TOGGLE: o_tready = ~o_tready;
           default:      o_tready = 1'b1;
         endcase
@@ -90,12 +110,12 @@ module rbl_axis_sink
   initial held = 1'b0;
 
   always @(negedge i_clk) begin
-    if (!i_rst_n) begin
+    if (i_rst_n !== 1'b1) begin
       held = 1'b0;
     end else begin
       if (held) begin
-        if (!i_tvalid) tb_error("output tvalid dropped before the beat was taken");
-        else if (i_tdata != held_data || i_tuser != held_user || i_tlast != held_last)
+        if (i_tvalid !== 1'b1) tb_error("output tvalid dropped before the beat was taken");
+        else if ({i_tdata, i_tuser, i_tlast} !== {held_data, held_user, held_last})
           tb_error($sformatf(
                    "output beat changed while stalled: %04x/%02x/%0d to %04x/%02x/%0d",
                    held_data,
@@ -106,11 +126,11 @@ module rbl_axis_sink
                    i_tlast
                    ));
       end
-      held      = i_tvalid && !o_tready;
+      held      = (i_tvalid === 1'b1) && !o_tready;
       held_data = i_tdata;
       held_user = i_tuser;
       held_last = i_tlast;
-      if (i_tvalid && o_tready) beats++;
+      if (i_tvalid === 1'b1 && o_tready) beats++;
       if (o_tready) ready_cycles++;
       active_cycles++;
     end

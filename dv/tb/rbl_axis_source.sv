@@ -2,14 +2,19 @@
 // rbl_axis_source.sv : AXI4-Stream source bus-functional model
 // =============================================================================
 
+`timescale 1ns / 1ps
+
 // Every task starts and returns one time unit after a rising edge, the drive
 // point. Handshakes are sampled at the falling edge before the edge that
 // completes them.
-module rbl_axis_source
-  import rbl_tb_pkg::*;
-#(
-  parameter int DATA_W = 40,
-  parameter int TAG_W  = 8
+//
+// UNKNOWN_IDLE drives tdata and tlast unknown once a beat is taken. The
+// gate-level testbench clears it, because an unknown input would spread
+// through the netlist and hide the unknown values that come from its state.
+module rbl_axis_source #(
+  parameter int DATA_W       = 40,
+  parameter int TAG_W        = 8,
+  parameter bit UNKNOWN_IDLE = 1'b1
 ) (
   input  logic              i_clk,
   input  int unsigned       i_cycle,
@@ -23,6 +28,8 @@ module rbl_axis_source
   int gap_pct = 0;
   int gap_max = 4;
   bit garbage = 1'b0;
+  bit seeded  = 1'b0;
+  int seed;
 
   initial begin
     o_tvalid = 1'b0;
@@ -43,6 +50,18 @@ module rbl_axis_source
   task automatic set_garbage();
     garbage = 1'b1;
   endtask
+
+  // Gaps then come from a sequence of this model alone, which repeats in
+  // Icarus for a given seed
+  task automatic set_seed(input int value);
+    seed   = value;
+    seeded = 1'b1;
+  endtask
+
+  function automatic int unsigned draw(input int unsigned high, input int unsigned low);
+    if (!seeded) return $urandom_range(high, low);
+    return low + {$random(seed)} % (high - low + 1);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Payload without tvalid
@@ -83,15 +102,12 @@ module rbl_axis_source
 
   task automatic send(input logic [DATA_W-1:0] data, input logic [TAG_W-1:0] user, input logic last,
                       output int unsigned cycle);
-    if (gap_pct > 0 && $urandom_range(99) < gap_pct) idle($urandom_range(gap_max, 1));
+    if (gap_pct > 0 && draw(99, 0) < gap_pct) idle(draw(gap_max, 1));
 
-    o_tvalid = 1'b1;
-    o_tdata  = data;
-    o_tuser  = user;
-    o_tlast  = last;
+    offer(data, user, last);
     forever begin
       @(negedge i_clk);
-      if (i_tready) break;
+      if (i_tready === 1'b1) break;
       @(posedge i_clk);
       #1;
     end
@@ -100,8 +116,10 @@ module rbl_axis_source
     @(posedge i_clk);
     #1;
     o_tvalid = 1'b0;
-    o_tdata  = {DATA_W{1'bx}};
-    o_tlast  = 1'bx;
+    if (UNKNOWN_IDLE) begin
+      o_tdata = {DATA_W{1'bx}};
+      o_tlast = 1'bx;
+    end
   endtask
 
   // As send, without gaps, giving up after limit cycles of low tready. A
@@ -110,15 +128,12 @@ module rbl_axis_source
                              input logic last, input int limit, output bit taken,
                              output int unsigned cycle);
     int waited;
-    o_tvalid = 1'b1;
-    o_tdata  = data;
-    o_tuser  = user;
-    o_tlast  = last;
-    taken    = 1'b0;
-    waited   = 0;
+    offer(data, user, last);
+    taken  = 1'b0;
+    waited = 0;
     forever begin
       @(negedge i_clk);
-      if (i_tready) begin
+      if (i_tready === 1'b1) begin
         taken = 1'b1;
         break;
       end
@@ -134,8 +149,10 @@ module rbl_axis_source
       #1;
     end
     o_tvalid = 1'b0;
-    o_tdata  = {DATA_W{1'bx}};
-    o_tlast  = 1'bx;
+    if (UNKNOWN_IDLE) begin
+      o_tdata = {DATA_W{1'bx}};
+      o_tlast = 1'bx;
+    end
   endtask
 
 endmodule
