@@ -53,6 +53,7 @@ Input ready                     tready low only in reset, fill, pacing and frame
 Ready from a register           tready never changes inside a cycle, and once high it
                                 stays high until a beat is accepted
 Reset                           no transfer accepted or offered while i_rst_n is low
+APB ready                       o_pready high in every cycle with i_rst_n high
 Counters                        the six counters and their shadows equal the model's
                                 counts at the end, and at every probe under traffic
 Watchdog                        a run that stops making progress fails
@@ -107,6 +108,12 @@ early_full          one-beat and other early-tlast frames and long late tlast wh
                     rate, each completion pending for up to ADMIT_PERIOD-3 cycles
 reset_held          reset while a completing beat waits, on the bus or as a pending
                     completion, 4 cycles before and in the opening cycle
+reset_drop          reset while a late-tlast frame drops its beats, 20 beats into 40 extra
+                    beats, then the stimulus replayed from the start
+reset_snapshot      snapshot with all six counters nonzero, checked against the model, then a
+                    reset with the block idle and every shadow read as zero after it
+tuser_later         every beat after the first of a frame carries a random tag other than the
+                    frame's own, in frames with early and late tlast too
 ==================  ============================================================================
 
 The sink_stall cases allow fewer words for the input to return to its
@@ -204,6 +211,10 @@ Plusarg                                  Effect
 +cfg_mode=                               where ETA and NS writes land
 +reset_after=, +reset_mode=, +reset_*    resets in traffic, ``held`` with a waiting
                                          completing beat
++reset_in=drop                           fail unless a reset met a frame dropping beats
++reset_snapshot                          snapshot before each reset in traffic, and fail
+                                         unless one of all-nonzero counters is followed by
+                                         a shadow check after its reset
 +edge_mode=window|stall                  completing beats placed around the window opening
 +src_garbage                             random payload in every cycle without tvalid
 +input_full                              require an early tlast before a refused first beat
@@ -217,11 +228,15 @@ Plusarg                                  Effect
 (1_2_yosys.v in the synthesis work folder) in Icarus Verilog 13, with the
 standard-cell models of the PDK under -gno-specify and the Verilog model of
 the SRAM macro RM_IHPSG13_1P_256x16_c2_bm_bist. It fails when the netlist is
-missing or older than any file of the build's RTL. The testbench in dv/gls
-is self-contained, because the Verilator testbench does not run in Icarus. It
-has its own AXI4-Stream source and sink and APB4 master, driven by tasks. The
-source waits for tready on every beat and inserts random gaps, the sink is
-ready on a random 75% of cycles, and inputs are driven to zero while idle.
+missing or older than any file of the build's RTL. The testbench top in
+dv/gls has its own checks, because rbl_tb_pkg, which the Verilator top and
+its checkers import, does not compile in Icarus. It drives the netlist
+through the AXI4-Stream source and sink and the APB4 master of dv/tb,
+compiled with RBL_GLS defined, so that their errors are counted in
+rbl_gls_pkg. The source waits for tready on every beat and inserts random
+gaps, and the sink is ready on a random 75% of cycles, both from sequences
+seeded by +seed=. The source and the APB4 master are built with UNKNOWN_IDLE
+cleared, so that no input is driven unknown.
 
 The case is lcc_255_239_gls, which ``make test`` also runs in Verilator. Its
 five words are listed below.

@@ -21,7 +21,8 @@ from words import KINDS, WordMaker  # noqa: E402
 TAG_MODULO     = 256
 COUNTER_MODULO = 1 << 32
 REDRAW_LIMIT   = 20
-GROUP_KEYS     = {"kind", "count", "eta", "n_s"}
+GROUP_KEYS     = {"kind", "count", "eta", "n_s", "tuser_later"}
+LATER_STREAM   = 1
 
 
 class CaseError(Exception):
@@ -164,6 +165,10 @@ def generate(case, log=lambda text: print(text, file=sys.stderr), correctable=No
     code = Code(build, fcr, field_poly)
     maker = WordMaker(code, np.random.default_rng(seed))
 
+    # Tags after the first beat have their own stream, so the words draw the
+    # same with or without the option.
+    later_rng = np.random.default_rng([seed, LATER_STREAM])
+
     stim = [f"# build {build} fcr {fcr} field_poly 0x{field_poly:03X} seed {seed}"]
     expected = []
     counters = np.zeros(6, dtype=np.int64)
@@ -175,6 +180,9 @@ def generate(case, log=lambda text: print(text, file=sys.stderr), correctable=No
     disagreements = 0
 
     for group_index, group in enumerate(case["words"]):
+        later = group.get("tuser_later")
+        if later not in (None, "random"):
+            raise CaseError(f"group {group_index}: unknown tuser_later {later}")
         n_s, eta, drafts, result = draw_group(code, maker, group, group_index)
         disagreements += reedsolo_check(code, result, lambda text: log(f"group {group_index} {text}"))
         if (eta, n_s) != setting:
@@ -187,8 +195,11 @@ def generate(case, log=lambda text: print(text, file=sys.stderr), correctable=No
         for word, draft in enumerate(drafts):
             tag = index % TAG_MODULO
             stim.append(f"# word {index} {group['kind']}")
-            for llr, tlast in draft.beats:
-                stim.append(f"B {pack_beat(llr):010X} {tag:02X} {int(tlast)}")
+            for position, (llr, tlast) in enumerate(draft.beats):
+                user = tag
+                if later and position > 0:
+                    user = (tag + int(later_rng.integers(1, TAG_MODULO))) % TAG_MODULO
+                stim.append(f"B {pack_beat(llr):010X} {user:02X} {int(tlast)}")
             stream.extend(draft.beats)
             lengths.append(n_s)
             frames.append(split_frames(draft.beats, [n_s])[0])

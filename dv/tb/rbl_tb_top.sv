@@ -224,6 +224,7 @@ module rbl_tb_top
   string edge_mode      = "";
   bit    src_garbage    = 1'b0;
   bit    input_full     = 1'b0;
+  bit    reset_snapshot = 1'b0;
 
   task automatic read_knobs();
     int flag;
@@ -255,6 +256,7 @@ module rbl_tb_top
     snap_align     = $test$plusargs("snap_align");
     src_garbage    = $test$plusargs("src_garbage");
     input_full     = $test$plusargs("input_full");
+    reset_snapshot = $test$plusargs("reset_snapshot");
     if ($value$plusargs("latency_check=%d", flag)) latency_check = (flag != 0);
     sink_toggle    = $test$plusargs("sink_toggle");
     tput_check     = $test$plusargs("tput_check");
@@ -361,6 +363,10 @@ module rbl_tb_top
       if (m_tvalid !== 1'b0) tb_error("output tvalid not low in reset");
       if (pready !== 1'b0) tb_error("pready not low in reset");
     end
+
+    // The cycle in which i_rst_n rises is included, because pready follows
+    // i_rst_n without a register.
+    if (rst_n && pready !== 1'b1) tb_error($sformatf("pready %b out of reset", pready));
   end
 
   // ---------------------------------------------------------------------------
@@ -663,6 +669,63 @@ module rbl_tb_top
   endtask
 
   // ---------------------------------------------------------------------------
+  // Snapshot before a reset
+  // ---------------------------------------------------------------------------
+  int counted_word    = 0;
+  int snapshot_resets = 0;
+  int cleared_checks  = 0;
+  bit shadows_armed   = 1'b0;
+
+  // Counts of the model's status beats of the given words
+  function automatic void model_counts(input int first, input int words,
+                                       output int unsigned values[COUNTER_COUNT]);
+    status_beat_t status;
+    int           position;
+    foreach (values[i]) values[i] = 0;
+    for (int word = first; word < first + words; word++) begin
+      position = u_scoreboard.exp_first_beat[word] + u_scoreboard.exp_beat_count[word] - 1;
+      status   = status_beat_t'(u_scoreboard.exp_data[position]);
+      values[CNT_FRAMES_OUT]++;
+      if (status.success) values[CNT_SUCCESSES]++;
+      if (status.fallback) values[CNT_FALLBACKS]++;
+      values[CNT_CORRECTED] += int'(status.count);
+      if (status.len_err) values[CNT_LEN_ERRORS]++;
+    end
+  endfunction
+
+  // Copies the counters to the shadows and checks them against the model.
+  // The reset that follows is then seen to clear nonzero shadows.
+  task automatic snapshot_before_reset();
+    int unsigned seen[COUNTER_COUNT];
+    int unsigned expected[COUNTER_COUNT];
+    int unsigned at;
+    logic [31:0] data;
+    logic        error;
+    bit          nonzero;
+
+    wait (!reset_check_busy);
+    reg_write(REG_SNAPSHOT, 32'h1, 4'hF, 1'b0, "SNAPSHOT before reset");
+    at = u_apb.last_cycle;
+    u_scoreboard.counters_before(at, seen);
+    model_counts(counted_word, int'(seen[CNT_FRAMES_OUT]), expected);
+    expected[CNT_FRAMES_IN] = seen[CNT_FRAMES_IN];
+
+    nonzero = 1'b1;
+    for (int index = 0; index < COUNTER_COUNT; index++) begin
+      u_apb.read(REG_SHADOW_BASE + 12'(4 * index), data, error);
+      if (error || data != 32'(expected[index]))
+        tb_error($sformatf("shadow %0d reads %0d err %0d before reset, expected %0d", index, data,
+                           error, expected[index]));
+      if (expected[index] == 0) nonzero = 1'b0;
+    end
+    tb_info($sformatf("snapshot before reset in cycle %0d: %0d %0d %0d %0d %0d %0d", at,
+                      expected[0], expected[1], expected[2], expected[3], expected[4],
+                      expected[5]));
+    if (nonzero) snapshot_resets++;
+    shadows_armed = nonzero;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Reset under traffic
   // ---------------------------------------------------------------------------
   int          resets_done      = 0;
@@ -700,6 +763,8 @@ module rbl_tb_top
       probe_compare("counter after reset", index, u_apb.last_cycle, data, error);
       reg_expect(REG_SHADOW_BASE + 12'(4 * index), 32'h0, 1'b0, "shadow after reset");
     end
+    if (shadows_armed) cleared_checks++;
+    shadows_armed = 1'b0;
     u_apb.read(REG_STATUS, data, error);
     in_flight = u_scoreboard.words_in_flight(u_apb.last_cycle);
     if (error || data != {24'h0, 4'(in_flight), 3'b000, in_flight == 0})
@@ -715,10 +780,12 @@ module rbl_tb_top
     int unsigned first;
     tb_info($sformatf("reset %s, %0d frames in, %0d words out", where, frames_started,
                       u_scoreboard.words_out));
+    if (reset_snapshot) snapshot_before_reset();
     apply_reset($urandom_range(6, 1));
     u_sink.hold(1'b0);
     first = cycle + 1;
     u_scoreboard.drop_for_reset(frames_started, first);
+    counted_word = frames_started;
     resets_done++;
     first_beat_due = 0;
     next_reset     = reset_every > 0 ? frames_started + reset_every : -1;
@@ -1478,6 +1545,12 @@ module rbl_tb_top
         tb_error($sformatf("%0d of %0d setting writes missed their first beat",
                            cfg_moves - cfg_meets, cfg_moves));
     end
+    if (reset_snapshot) begin
+      tb_info($sformatf("%0d resets after a snapshot of nonzero counters, %0d shadow checks after",
+                        snapshot_resets, cleared_checks));
+      if (cleared_checks == 0)
+        tb_error("no shadow check followed a snapshot of nonzero counters and a reset");
+    end
     if (reset_mode == "") return;
     tb_info($sformatf("%0d reset (%s), %0d words lost, %0d cut inside the output", resets_done,
                       reset_mode, u_scoreboard.words_lost, u_scoreboard.partial_drops));
@@ -1566,6 +1639,7 @@ module rbl_tb_top
       current_eta = ETA_MAX;
       current_ns  = 255;
       u_scoreboard.clear();
+      counted_word = 0;
       check_identity();
     end
 

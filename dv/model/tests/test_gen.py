@@ -111,3 +111,25 @@ def test_reedsolo_check_catches_a_wrong_word():
     assert reedsolo_check(code, result, lambda text: None) == 0
     result.output[:, 100] ^= 1
     assert reedsolo_check(code, result, lambda text: None) == 2
+
+
+def test_tuser_later_changes_only_later_tags():
+    plain = dict(CASE, words=[dict(group) for group in CASE["words"]])
+    later = dict(CASE, words=[dict(group, tuser_later="random") for group in CASE["words"]])
+    plain_stim, plain_expected = generate(plain)
+    later_stim, later_expected = generate(later)
+    assert later_expected == plain_expected
+
+    frame_tag = None
+    for plain_line, later_line in zip(plain_stim, later_stim, strict=True):
+        if not plain_line.startswith("B"):
+            assert later_line == plain_line
+            frame_tag = None
+            continue
+        plain_fields, later_fields = plain_line.split(), later_line.split()
+        assert later_fields[1] == plain_fields[1] and later_fields[3] == plain_fields[3]
+        if frame_tag is None:
+            frame_tag = plain_fields[2]
+            assert later_fields[2] == frame_tag
+        else:
+            assert later_fields[2] != frame_tag
