@@ -344,9 +344,10 @@ admitted after it gains WORD_PERIOD - ADMIT_PERIOD cycles on the source (24
 in RS(255,239) and 64 in RS(255,223)). The input is therefore back on its
 schedule within ceil(S / (WORD_PERIOD - ADMIT_PERIOD)) words, which is 63
 words both for a 1,500-cycle stall in RS(255,239) and for a 4,000-cycle
-stall in RS(255,223). Because at most six words are in flight, the latency
-of every word is back within its bound by the eighth word after the stall
-ends.
+stall in RS(255,223). Because at most five words are in flight (stages 1 to 3
+hold one word slot each, and recovery starts only into a free output slot, so
+stage 4 and the two output slots hold at most two), the latency of every word
+is back within its bound by the eighth word after the stall ends.
 
 tready is a register, set one cycle ahead from the state that the next beat
 will meet (the frame state, the next position, the admit counter one cycle on

@@ -297,41 +297,51 @@ module rbl_apb_regs
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Packed copies at module level, because $past of a signal declared in a
-  // generate block returns stale values in Verilator 5.052.
+  // Stages 1 to 3 hold one word slot each, and recovery starts only into a
+  // free output slot, so a word in stage 4 is already counted there.
+  localparam int IN_FLIGHT_LIMIT = SLOT_COUNT - 1 + OUT_SLOT_COUNT;
+
+  // packed copies for $past and $stable
   logic [COUNTER_COUNT-1:0][APB_DATA_W-1:0] counter_values;
-  logic [COUNTER_COUNT-1:0][APB_DATA_W-1:0] counter_expected;
   logic [COUNTER_COUNT-1:0][APB_DATA_W-1:0] shadow_values;
   logic [     APB_ADDR_W:0]                 request;
   logic [   APB_DATA_W+3:0]                 request_data;
+  logic                                     setup_seen_r;
+  logic                                     bus_access;
+  logic                                     bus_snapshot;
 
   always_comb begin
     for (int index = 0; index < COUNTER_COUNT; index++) begin
-      counter_values[index]   = counter_r[index];
-      counter_expected[index] = counter_r[index] + increment[index];
-      shadow_values[index]    = shadow_r[index];
+      counter_values[index] = counter_r[index];
+      shadow_values[index]  = shadow_r[index];
     end
   end
 
   assign request      = {i_pwrite, i_paddr};
   assign request_data = i_pwrite ? {i_pstrb, i_pwdata} : '0;
 
+  // bus phases seen at the ports
+  always_ff @(posedge i_clk) begin
+    setup_seen_r <= i_rst_n && i_psel && !i_penable;
+  end
+
+  assign bus_access   = i_psel && i_penable && setup_seen_r;
+  assign bus_snapshot = bus_access && i_pwrite && i_paddr == REG_SNAPSHOT && i_pstrb[0]
+                     && i_pwdata[SNAPSHOT_BIT];
+
   default disable iff (!i_rst_n);
   default clocking @(posedge i_clk);
   endclocking
 
   // bus
-  a_pready_in_reset :
-  assert property (disable iff (1'b0) !i_rst_n |-> !o_pready);
-
   a_setup_then_access :
   assert property (i_psel && !i_penable |=> i_psel && i_penable);
 
   a_access_stable :
   assert property (i_psel && !i_penable |=> $stable(request) && $stable(request_data));
 
-  a_access_after_setup :
-  assert property (i_psel && i_penable |-> setup_r);
+  c_access_without_setup :
+  cover property (i_psel && i_penable && !setup_seen_r);
 
   a_read_select_onehot :
   assert property ($onehot0(read_select_r));
@@ -344,7 +354,7 @@ module rbl_apb_regs
   assert property (n_s_r >= ns_t'(NS_MIN));
 
   a_in_flight_bound :
-  assert property (in_flight_r <= IN_FLIGHT_W'(IN_FLIGHT_MAX));
+  assert property (in_flight_r <= IN_FLIGHT_W'(IN_FLIGHT_LIMIT));
 
   a_no_word_out_when_empty :
   assert property (i_word_out && !i_word_start |-> in_flight_r != '0);
@@ -353,16 +363,15 @@ module rbl_apb_regs
   assert property (i_word_out |-> i_word_success != i_word_fallback);
 
   // counters and shadows
-  for (genvar index = 0; index < COUNTER_COUNT; index++) begin : g_counter_checks
-    a_counter_step :
-    assert property (1'b1 |=> counter_values[index] == $past(counter_expected[index]));
+  a_verdict_total :
+  assert property (counter_r[CNT_FRAMES_OUT]
+                   == counter_r[CNT_SUCCESSES] + counter_r[CNT_FALLBACKS]);
 
-    a_shadow_copy :
-    assert property (snapshot |=> shadow_values[index] == $past(counter_values[index]));
+  a_shadow_copy :
+  assert property (bus_snapshot |=> shadow_values == $past(counter_values));
 
-    a_shadow_hold :
-    assert property (!snapshot |=> $stable(shadow_values[index]));
-  end
+  a_shadow_hold :
+  assert property (!bus_snapshot |=> $stable(shadow_values));
 `endif
 
 endmodule

@@ -394,9 +394,6 @@ module rbl_ingest
   end
 
   // Handshake and word order
-  a_ready_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_s_axis_tready);
-
   a_ready_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_s_axis_tready && !i_s_axis_tvalid |=> o_s_axis_tready || !i_rst_n);

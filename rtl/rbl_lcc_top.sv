@@ -381,15 +381,39 @@ module rbl_lcc_top
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // reset
+  logic [1:0] reset_history_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_history_r <= {reset_history_r[0], i_rst_n};
+  end
+
   a_in_reset_quiet : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_s_axis_tready && !o_m_axis_tvalid && !o_pready);
+
+  a_ready_after_reset : assert property (@(posedge i_clk)
+    i_rst_n && reset_history_r == 2'b01 |-> o_s_axis_tready && o_pready);
 
   a_out_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axis_tvalid && !i_m_axis_tready |=> o_m_axis_tvalid
       && $stable(o_m_axis_tdata) && $stable(o_m_axis_tuser) && $stable(o_m_axis_tlast));
 
-  // interpolation ends before selection counts its last vector
-  logic interp_pending_r;
+  // stage 3 timing
+  // Stage 3 ends within F + 6 + 2^ETA C cycles of its start, where F bounds
+  // the forward steps and C is the count of one vector on L lanes.
+  localparam int FORWARD_MAX   = (NSYM / 2) * (NSYM / 2 + 2) + 5 * NSYM;
+  localparam int COUNT_LANES   = (CODE_N + NSYM / 2 + 6) / (NSYM / 2 + 7);
+  localparam int COUNT_CYCLES  = (CODE_N + COUNT_LANES - 1) / COUNT_LANES;
+  localparam int STAGE3_BUDGET = NSYM <= 16 ? 340 : 960;
+
+  if (FORWARD_MAX + 6 + (1 << ETA_MAX) * COUNT_CYCLES > STAGE3_BUDGET) begin : g_stage3_over
+    $error("stage 3 bound exceeds its budget");
+  end
+
+  logic        interp_pending_r;
+  logic        stage3_open_r;
+  int unsigned stage3_cycles_r;
+  int unsigned stage3_bound_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -401,12 +425,70 @@ module rbl_lcc_top
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage3_open_r <= 1'b0;
+    end else if (interp_start) begin
+      stage3_open_r <= 1'b1;
+    end else if (select_done) begin
+      stage3_open_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (interp_start) begin
+      stage3_cycles_r <= 1;
+      stage3_bound_r  <= FORWARD_MAX + 6 + (1 << interp_eta) * COUNT_CYCLES;
+    end else if (stage3_open_r) begin
+      stage3_cycles_r <= stage3_cycles_r + 1;
+    end
+  end
+
+  // interpolation ends before selection counts its last vector
   a_interp_before_select : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     select_done |-> !interp_pending_r);
 
-  a_success_not_fallback : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_axis_tvalid && o_m_axis_tlast |->
-      o_m_axis_tdata[STATUS_SUCCESS_BIT] != o_m_axis_tdata[STATUS_FALLBACK_BIT]);
+  a_stage3_budget : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage3_open_r |-> stage3_cycles_r <= stage3_bound_r);
+
+  // codewords out
+  // Symbols leave in descending e, so Horner steps by alpha^(FCR+m) give the
+  // syndromes of the output word.
+  gf_t  out_syndrome_r [NSYM];
+  logic out_first_r;
+  logic out_data;
+  logic out_zero;
+
+  assign out_data = o_m_axis_tvalid && i_m_axis_tready && !o_m_axis_tlast;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_first_r <= 1'b1;
+    end else if (o_m_axis_tvalid && i_m_axis_tready) begin
+      out_first_r <= o_m_axis_tlast;
+    end
+  end
+
+  for (genvar m = 0; m < NSYM; m++) begin : g_out_syndrome
+    localparam gf_t ROOT = gf_alpha_pow(FCR + m, FIELD_POLY);
+
+    always_ff @(posedge i_clk) begin
+      if (out_data) begin
+        out_syndrome_r[m] <= (out_first_r ? '0 : gf_mul(out_syndrome_r[m], ROOT, FIELD_POLY))
+                           ^ o_m_axis_tdata[GF_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    out_zero = 1'b1;
+    for (int m = 0; m < NSYM; m++) begin
+      if (out_syndrome_r[m] != '0) out_zero = 1'b0;
+    end
+  end
+
+  a_success_codeword : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axis_tvalid && o_m_axis_tlast && o_m_axis_tdata[STATUS_SUCCESS_BIT] |-> out_zero);
 `endif
 
 endmodule

@@ -384,6 +384,46 @@ module rbl_outcheck
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   localparam int BEAT_COUNT_W = NS_W + 1;
+  localparam int STAGE_BUDGET = 16;
+
+  // status beat constants against the fields of status_beat_t
+  localparam status_beat_t SUCCESS_FIELD  = '{success: 1'b1, default: '0};
+  localparam status_beat_t FALLBACK_FIELD = '{fallback: 1'b1, default: '0};
+  localparam status_beat_t LEN_ERR_FIELD  = '{len_err: 1'b1, default: '0};
+  localparam status_beat_t SELECTED_FIELD = '{selected: 1'b1, default: '0};
+  localparam status_beat_t VEC_FIELD      = '{vec_index: '1, default: '0};
+  localparam status_beat_t COUNT_FIELD    = '{count: '1, default: '0};
+
+  if ($bits(status_beat_t) != OUT_DATA_W
+      || OUT_DATA_W'(SUCCESS_FIELD) != OUT_DATA_W'(1) << STATUS_SUCCESS_BIT
+      || OUT_DATA_W'(FALLBACK_FIELD) != OUT_DATA_W'(1) << STATUS_FALLBACK_BIT
+      || OUT_DATA_W'(LEN_ERR_FIELD) != OUT_DATA_W'(1) << STATUS_LEN_ERR_BIT
+      || OUT_DATA_W'(SELECTED_FIELD) != OUT_DATA_W'(1) << STATUS_SELECTED_BIT
+      || OUT_DATA_W'(VEC_FIELD) != OUT_DATA_W'((1 << VEC_W) - 1) << STATUS_VEC_LSB
+      || OUT_DATA_W'(COUNT_FIELD) != OUT_DATA_W'((1 << COUNT_W) - 1) << STATUS_COUNT_LSB)
+  begin : g_bad_status_layout
+    $error("status bit constants do not match status_beat_t");
+  end
+
+  // start cycle and length of the word in each slot
+  int unsigned cycle_r;
+  int unsigned start_cycle_r[OUT_SLOT_COUNT];
+  ns_t         start_n_s_r  [OUT_SLOT_COUNT];
+  int unsigned stage_cycles;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r <= 0;
+    end else begin
+      cycle_r <= cycle_r + 1;
+    end
+    if (i_start) begin
+      start_cycle_r[start_slot_r] <= cycle_r;
+      start_n_s_r[start_slot_r]   <= i_n_s;
+    end
+  end
+
+  assign stage_cycles = cycle_r - start_cycle_r[check_slot_r];
 
   logic  [BEAT_COUNT_W-1:0] symbol_beats_r;
   logic                     stalled_r;
@@ -401,9 +441,6 @@ module rbl_outcheck
     stalled_r      <= i_rst_n && o_m_axis_tvalid && !i_m_axis_tready;
     stalled_beat_r <= {o_m_axis_tlast, o_m_axis_tuser, o_m_axis_tdata};
   end
-
-  a_reset_quiet :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_m_axis_tvalid);
 
   a_axis_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -451,9 +488,12 @@ module rbl_outcheck
     slot_state_r[drain_slot_r] == SLOT_FREE |->
       slot_state_r[drain_slot_r+1'b1] == SLOT_FREE && start_slot_r == drain_slot_r);
 
-  a_status_consistent :
+  // Recovery and output check share the stage budget of N_s + 16 cycles,
+  // which ends with the verdict.
+  a_stage_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_axis_tvalid && o_m_axis_tlast |-> o_word_success != o_word_fallback);
+    slot_state_r[check_slot_r] == SLOT_FILL
+      |-> stage_cycles <= int'(start_n_s_r[check_slot_r]) + STAGE_BUDGET);
 `endif
 
 endmodule

@@ -360,9 +360,16 @@ module rbl_recover
   // ---------------------------------------------------------------------------
   // verilog_format: off
 `ifndef SYNTHESIS
-  logic busy;
-  logic word_open_r;
-  e_t   sym_e_r;
+  localparam int STAGE_BUDGET    = 16;
+  localparam int DONE_AFTER_READ = 9;
+
+  logic        busy;
+  logic        word_open_r;
+  e_t          sym_e_r;
+  int unsigned word_cycles_r;
+  ns_t         word_n_s_r;
+  logic        last_read;
+  int unsigned after_read_r;
 
   assign busy = run_r || valid_1_r || valid_2_r || valid_3_r || sym_valid_r
                 || (valid_pipe_r != '0);
@@ -374,6 +381,28 @@ module rbl_recover
       word_open_r <= 1'b1;
     end else if (done_r) begin
       word_open_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      word_cycles_r <= 1;
+      word_n_s_r    <= i_n_s;
+    end else if (word_open_r) begin
+      word_cycles_r <= word_cycles_r + 1;
+    end
+  end
+
+  // cycles since the last symbol of the word was read, zero before it
+  assign last_read = o_ram_re && o_ram_addr == e_t'(word_n_s_r - 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      after_read_r <= 0;
+    end else if (last_read) begin
+      after_read_r <= 1;
+    end else if (after_read_r != 0 && after_read_r <= DONE_AFTER_READ) begin
+      after_read_r <= after_read_r + 1;
     end
   end
 
@@ -402,6 +431,13 @@ module rbl_recover
 
   a_read_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ram_re |-> o_ram_addr < e_t'(n_s_r));
+
+  // stage budget of recovery and output check together
+  a_budget : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    word_open_r |-> word_cycles_r <= int'(word_n_s_r) + STAGE_BUDGET);
+
+  a_done_after_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_r == (after_read_r == DONE_AFTER_READ));
 `endif
   // verilog_format: on
 

@@ -323,6 +323,28 @@ module rbl_select
     end
   end
 
+  // vectors of the word taken, loaded into the counter and judged
+  logic [VEC_W:0] accepted_r;
+  logic [VEC_W:0] loaded_r;
+  logic [VEC_W:0] judged_r;
+  vec_t           accepted_index_r[2**VEC_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      accepted_r <= '0;
+      loaded_r   <= '0;
+      judged_r   <= '0;
+    end else begin
+      if (accept) accepted_r <= accepted_r + 1'b1;
+      if (load) loaded_r <= loaded_r + 1'b1;
+      if (step_last) judged_r <= judged_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) accepted_index_r[accepted_r[VEC_W-1:0]] <= i_vec_index;
+  end
+
   a_start_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> !word_active_r && !queue_full_r && !engine_busy_r);
 
@@ -332,11 +354,17 @@ module rbl_select
   a_no_vector_after_last : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_vec_valid && o_vec_ready |-> !last_taken_r);
 
-  a_queue_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> !queue_full_r);
+  a_queue_depth : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    loaded_r <= accepted_r && accepted_r <= loaded_r + 1'b1);
 
-  a_load_from_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load |-> queue_full_r);
+  a_engine_depth : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    judged_r <= loaded_r && loaded_r <= judged_r + 1'b1);
+
+  a_judged_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_last |-> engine_index_r == accepted_index_r[judged_r[VEC_W-1:0]]);
+
+  a_all_judged : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_r |-> judged_r == accepted_r && accepted_r != '0);
 
   a_vec_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_vec_valid && !o_vec_ready && word_active_r && !i_start |=> i_vec_valid

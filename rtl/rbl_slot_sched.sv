@@ -160,33 +160,61 @@ module rbl_slot_sched
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   logic [ SLOT_COUNT-1:0]             slot_owned;
-  logic [STAGE_COUNT-1:0][SLOT_W-1:0] stage_slots;
   logic [STAGE_COUNT-1:0]             stage_idle;
-  logic [STAGE_COUNT-1:0]             stage_held;
-  logic [STAGE_COUNT-1:0]             handoff_ready;
-  logic                               ingest_ready;
 
-  // The packed copy keeps $past out of the generate block below, because
-  // generate-local signals are sampled wrongly by Verilator 5.052.
   always_comb begin
     slot_owned = '0;
     for (int stage = 0; stage < STAGE_COUNT; stage++) begin
-      stage_slots[stage] = slot_r[stage];
-      stage_idle[stage]  = state_r[stage] == STAGE_IDLE;
-      stage_held[stage]  = state_r[stage] == STAGE_HELD;
+      stage_idle[stage] = state_r[stage] == STAGE_IDLE;
       if (!stage_idle[stage]) slot_owned[slot_r[stage]] = 1'b1;
     end
   end
 
-  always_comb begin
-    handoff_ready = '0;
-    for (int stage = 1; stage < STAGE_COUNT; stage++) begin
-      handoff_ready[stage] = stage_held[stage-1] && stage_idle[stage];
+  // Stage phases rebuilt from the start and done ports
+  logic [STAGE_COUNT-1:0]             port_start;
+  logic [STAGE_COUNT-1:0]             port_done;
+  logic [STAGE_COUNT-1:0][SLOT_W-1:0] port_slot;
+  logic [STAGE_COUNT-1:0]             model_busy_r;
+  logic [STAGE_COUNT-1:0]             model_held_r;
+  logic [STAGE_COUNT-1:0][SLOT_W-1:0] model_owner_r;
+  logic [STAGE_COUNT-1:0][SLOT_W-1:0] model_turn_r;
+  logic [STAGE_COUNT-1:0]             model_idle;
+  logic [STAGE_COUNT-1:0]             model_handoff;
+
+  assign port_start = {o_recover_start, o_interp_start, o_reenc_start, i_ingest_start};
+  assign port_done  = {i_recover_done, i_select_done, i_reenc_done, i_ingest_done};
+  assign port_slot  = {o_recover_slot, o_interp_slot, o_reenc_slot, o_ingest_slot};
+  assign model_idle = ~(model_busy_r | model_held_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_busy_r <= '0;
+      model_held_r <= '0;
+      model_turn_r <= '0;
+    end else begin
+      for (int stage = 0; stage < STAGE_COUNT; stage++) begin
+        if (port_start[stage]) begin
+          model_busy_r[stage]  <= 1'b1;
+          model_owner_r[stage] <= port_slot[stage];
+          model_turn_r[stage]  <= model_turn_r[stage] + 1'b1;
+        end else if (model_busy_r[stage] && port_done[stage]) begin
+          model_busy_r[stage] <= 1'b0;
+          model_held_r[stage] <= stage != STAGE_RECOVER;
+        end
+        if (stage != STAGE_RECOVER && port_start[(stage+1)%STAGE_COUNT]) begin
+          model_held_r[stage] <= 1'b0;
+        end
+      end
     end
-    handoff_ready[STAGE_RECOVER] = handoff_ready[STAGE_RECOVER] && i_out_slot_free;
   end
 
-  assign ingest_ready = stage_idle[STAGE_INGEST] && !slot_busy_r[slot_r[STAGE_INGEST]];
+  always_comb begin
+    model_handoff = '0;
+    for (int stage = 1; stage < STAGE_COUNT; stage++) begin
+      model_handoff[stage] = model_held_r[stage-1] && model_idle[stage];
+    end
+    model_handoff[STAGE_RECOVER] = model_handoff[STAGE_RECOVER] && i_out_slot_free;
+  end
 
   default disable iff (!i_rst_n);
   default clocking @(posedge i_clk);
@@ -197,7 +225,8 @@ module rbl_slot_sched
   assert property (i_ingest_start |-> o_ingest_allow);
 
   a_allow_state :
-  assert property (o_ingest_allow == ingest_ready);
+  assert property (o_ingest_allow == (stage_idle[STAGE_INGEST]
+                                      && !slot_busy_r[slot_r[STAGE_INGEST]]));
 
   a_ingest_free_slot :
   assert property (i_ingest_start |-> !slot_owned[slot_r[STAGE_INGEST]]);
@@ -206,25 +235,23 @@ module rbl_slot_sched
   a_ownership :
   assert property (slot_busy_r == slot_owned);
 
+  // hand-off and slot order
+  a_handoff :
+  assert property (port_start[STAGE_COUNT-1:1] == model_handoff[STAGE_COUNT-1:1]);
+
   for (genvar stage = 0; stage < STAGE_COUNT; stage++) begin : g_stage_checks
     a_done_when_busy :
     assert property (done[stage] |-> state_r[stage] == STAGE_BUSY);
 
-    a_pointer_step :
-    assert property (leave[stage] |=> stage_slots[stage] == $past(stage_slots[stage]) + 1'b1);
+    a_round_robin :
+    assert property (port_start[stage] |-> port_slot[stage] == model_turn_r[stage]);
 
-    a_pointer_hold :
-    assert property (!leave[stage] |=> $stable(stage_slots[stage]));
+    a_slot_kept :
+    assert property (!model_idle[stage] |-> port_slot[stage] == model_owner_r[stage]);
 
     if (stage > 0) begin : g_handoff
-      a_start_from_held :
-      assert property (start[stage] |-> handoff_ready[stage]);
-
       a_start_on_held_slot :
       assert property (start[stage] |-> slot_r[stage] == slot_r[stage-1]);
-
-      a_handoff_eager :
-      assert property (handoff_ready[stage] |-> start[stage]);
     end
 
     for (genvar other = stage + 1; other < STAGE_COUNT; other++) begin : g_pair

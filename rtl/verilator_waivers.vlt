@@ -4,9 +4,6 @@
 
 `verilator_config
 
-// The package names every status beat field, and the RTL reads only some
-lint_off -rule UNUSEDPARAM -file "*/rbl_types_pkg.sv"
-
 // Field polynomial bit 8 is implied by the reduction, so the multiply
 // functions read only the low byte of it
 lint_off -rule UNUSEDSIGNAL -file "*/rbl_gf_pkg.sv" -match "*'poly'*"

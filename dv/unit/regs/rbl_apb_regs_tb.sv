@@ -12,7 +12,7 @@ module rbl_apb_regs_tb
   parameter int FIELD_POLY = 'h11D
 );
 
-  localparam int          IN_FLIGHT_MAX  = 6;
+  localparam int          IN_FLIGHT_MAX  = 5;
   localparam int          PRINT_LIMIT    = 20;
   localparam longint      COUNTER_MODULO = 64'h1_0000_0000;
   // CORRECTED is preloaded to this distance below 2^32, so the random phase
@@ -186,6 +186,8 @@ module rbl_apb_regs_tb
   logic [31:0] pending_value;
   int          accesses          = 0;
   int          error_accesses    = 0;
+  int          unset_accesses    = 0;
+  logic        setup_before      = 1'b0;
   int          snap_meets[COUNTER_COUNT];
   int          read_meets[COUNTER_COUNT];
   logic        increment[COUNTER_COUNT];
@@ -205,10 +207,14 @@ module rbl_apb_regs_tb
       read_meets[i] = 0;
     end
 
+  // An access phase counts only after a setup phase sampled out of reset
+  always @(posedge clk) setup_before <= rst_n && psel && !penable;
+
   always @(negedge clk) begin
     logic [31:0] rdata;
     logic        error;
     pending_action = ACT_NONE;
+    if (!rst_n && pready !== 1'b0) fail("pready high in reset");
     if (rst_n && model_valid) begin
       if (pready !== 1'b1) fail("pready low out of reset");
       if (32'(cfg_eta) !== model_eta)
@@ -218,6 +224,12 @@ module rbl_apb_regs_tb
 
       if (psel && penable) begin
         decode_access(pwrite, paddr, pwdata, pstrb, rdata, error, pending_action, pending_value);
+        if (!setup_before) begin
+          rdata          = '0;
+          error          = 1'b1;
+          pending_action = ACT_NONE;
+          unset_accesses++;
+        end
         accesses++;
         if (error) error_accesses++;
         if (pslverr !== error)
@@ -490,6 +502,61 @@ module rbl_apb_regs_tb
     apb_idle();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Resets of one cycle between the setup and access phases
+  // ---------------------------------------------------------------------------
+  // The master holds its access phase through the reset, because pready is
+  // low there, and then meets a slave that has seen no setup phase.
+  task automatic access_held_across_reset(input logic write, input logic [31:0] data);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = REG_ETA;
+    pwdata  = data;
+    pstrb   = write ? 4'hF : 4'h0;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    apb_idle();
+  endtask
+
+  // Here the master is reset as well and drops the transfer after its setup
+  task automatic setup_dropped_by_reset();
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = REG_ETA;
+    pwdata  = 32'h0;
+    pstrb   = 4'hF;
+    @(posedge clk);
+    #1;
+    apb_idle();
+    rst_n = 1'b0;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic resets_in_transfers();
+    int unset_before;
+    unset_before = unset_accesses;
+    access_held_across_reset(1'b0, '0);
+    read(REG_ETA);
+    access_held_across_reset(1'b1, 32'(ETA_MAX - 1));
+    read(REG_ETA);
+    setup_dropped_by_reset();
+    read(REG_ETA);
+    if (unset_accesses - unset_before != 2)
+      fail($sformatf("%0d access phases without a setup phase, expected 2",
+                     unset_accesses - unset_before));
+  endtask
+
   task automatic random_phase(input int unsigned cycles);
     int unsigned stop_cycle;
     stop_cycle     = cycle + cycles;
@@ -517,6 +584,7 @@ module rbl_apb_regs_tb
     #1;
 
     reset_with_access(4);
+    resets_in_transfers();
     sweep_offsets();
     config_writes();
 
@@ -562,7 +630,8 @@ module rbl_apb_regs_tb
       if (read_meets[index] == 0)
         fail($sformatf("%s never read in its increment cycle", names[index]));
     end
-    $display("INFO %0d accesses, %0d with an error response", accesses, error_accesses);
+    $display("INFO %0d accesses, %0d with an error response, %0d without a setup phase",
+             accesses, error_accesses, unset_accesses);
 
     if (error_count == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", error_count);
