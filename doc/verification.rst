@@ -114,6 +114,9 @@ reset_snapshot      snapshot with all six counters nonzero, checked against the 
                     reset with the block idle and every shadow read as zero after it
 tuser_later         every beat after the first of a frame carries a random tag other than the
                     frame's own, in frames with early and late tlast too
+src_wobble          random tdata, tuser and tlast in every cycle in which a waiting beat
+                    meets tready low, with a sink stall that fills the word slots, normal,
+                    early and late tlast and several ETA values
 ==================  ============================================================================
 
 The sink_stall cases allow fewer words for the input to return to its
@@ -217,6 +220,8 @@ Plusarg                                  Effect
                                          a shadow check after its reset
 +edge_mode=window|stall                  completing beats placed around the window opening
 +src_garbage                             random payload in every cycle without tvalid
++src_wobble                              random payload in every cycle of a beat with tready
+                                         low, the true beat when tready is high
 +input_full                              require an early tlast before a refused first beat
 +watchdog=, +drain=                      cycle limits
 =======================================  ===================================================

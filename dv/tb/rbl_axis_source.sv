@@ -28,8 +28,15 @@ module rbl_axis_source #(
   int gap_pct = 0;
   int gap_max = 4;
   bit garbage = 1'b0;
+  bit wobble  = 1'b0;
+  int unsigned wobble_cycles = 0;
   bit seeded  = 1'b0;
   int seed;
+
+  // Beat on offer
+  logic [DATA_W-1:0] beat_data;
+  logic [TAG_W-1:0]  beat_user;
+  logic              beat_last;
 
   initial begin
     o_tvalid = 1'b0;
@@ -49,6 +56,12 @@ module rbl_axis_source #(
   // Random tdata, tuser and tlast in every cycle without tvalid
   task automatic set_garbage();
     garbage = 1'b1;
+  endtask
+
+  // Random tdata, tuser and tlast in every cycle of an offered beat with
+  // tready low
+  task automatic set_wobble();
+    wobble = 1'b1;
   endtask
 
   // Gaps then come from a sequence of this model alone, which repeats in
@@ -81,6 +94,35 @@ module rbl_axis_source #(
   end
 
   // ---------------------------------------------------------------------------
+  // Payload of an offered beat
+  // ---------------------------------------------------------------------------
+  // tready comes from a register, so the value seen at the drive point holds
+  // for the rest of the cycle. Its reset term can still rise at that point,
+  // which is safe only because both testbenches release reset with tvalid low.
+  function automatic void present();
+    if (wobble && i_tready !== 1'b1) begin
+      wobble_cycles++;
+      o_tdata = DATA_W'({$urandom(), $urandom()});
+      o_tuser = TAG_W'($urandom());
+      o_tlast = 1'($urandom());
+    end else begin
+      o_tdata = beat_data;
+      o_tuser = beat_user;
+      o_tlast = beat_last;
+    end
+  endfunction
+
+  // A task may offer a beat at the same drive point, before or after this
+  // process runs, so offer applies the same rule itself.
+  initial begin
+    forever begin
+      @(posedge i_clk);
+      #1;
+      if (wobble && o_tvalid) present();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Beats
   // ---------------------------------------------------------------------------
   task automatic idle(input int cycles);
@@ -94,10 +136,11 @@ module rbl_axis_source #(
   // Drives a beat and returns at once, for beats that must not be taken
   task automatic offer(input logic [DATA_W-1:0] data, input logic [TAG_W-1:0] user,
                        input logic last);
-    o_tvalid = 1'b1;
-    o_tdata  = data;
-    o_tuser  = user;
-    o_tlast  = last;
+    o_tvalid  = 1'b1;
+    beat_data = data;
+    beat_user = user;
+    beat_last = last;
+    present();
   endtask
 
   task automatic send(input logic [DATA_W-1:0] data, input logic [TAG_W-1:0] user, input logic last,

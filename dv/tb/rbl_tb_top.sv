@@ -223,6 +223,7 @@ module rbl_tb_top
   bit    snap_align     = 1'b0;
   string edge_mode      = "";
   bit    src_garbage    = 1'b0;
+  bit    src_wobble     = 1'b0;
   bit    input_full     = 1'b0;
   bit    reset_snapshot = 1'b0;
 
@@ -255,6 +256,7 @@ module rbl_tb_top
     void'($value$plusargs("edge_mode=%s", edge_mode));
     snap_align     = $test$plusargs("snap_align");
     src_garbage    = $test$plusargs("src_garbage");
+    src_wobble     = $test$plusargs("src_wobble");
     input_full     = $test$plusargs("input_full");
     reset_snapshot = $test$plusargs("reset_snapshot");
     if ($value$plusargs("latency_check=%d", flag)) latency_check = (flag != 0);
@@ -1545,6 +1547,10 @@ module rbl_tb_top
         tb_error($sformatf("%0d of %0d setting writes missed their first beat",
                            cfg_moves - cfg_meets, cfg_moves));
     end
+    if (src_wobble) begin
+      tb_info($sformatf("%0d cycles of a refused beat with a changed payload", u_source.wobble_cycles));
+      if (u_source.wobble_cycles == 0) tb_error("no refused beat had its payload changed");
+    end
     if (reset_snapshot) begin
       tb_info($sformatf("%0d resets after a snapshot of nonzero counters, %0d shadow checks after",
                         snapshot_resets, cleared_checks));
@@ -1621,6 +1627,7 @@ module rbl_tb_top
     else if (sink_pct < 100) u_sink.set_random(sink_pct);
     if (src_mode == "gaps") u_source.set_gaps(src_gap_pct, 4);
     if (src_garbage) u_source.set_garbage();
+    if (src_wobble) u_source.set_wobble();
 
     @(posedge clk);
     #1;
