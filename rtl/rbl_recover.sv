@@ -34,7 +34,7 @@ module rbl_recover
   localparam int T = NSYM / 2;
 
   // word buffer layout
-  localparam int RAM_R_LSB    = 0;
+  localparam int RAM_R_LSB = 0;
   localparam int RAM_EHAT_LSB = GF_W;
 
   // ---------------------------------------------------------------------------

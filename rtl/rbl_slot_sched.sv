@@ -159,8 +159,8 @@ module rbl_slot_sched
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [ SLOT_COUNT-1:0]             slot_owned;
-  logic [STAGE_COUNT-1:0]             stage_idle;
+  logic [ SLOT_COUNT-1:0] slot_owned;
+  logic [STAGE_COUNT-1:0] stage_idle;
 
   always_comb begin
     slot_owned = '0;
