@@ -9,6 +9,13 @@ It takes one symbol of eight 5-bit LLRs per AXI4-Stream beat and returns the
 corrected symbols followed by a status beat. APB4 registers set the number of
 flipped positions and the shortened length and hold the counters.
 
+This is release 1.0. `.ci/run` passes on both builds, with one known
+failure of a coding-gain target (RS(255,239) fixed point, under Known
+issues). The synthesized RS(255,239) netlist passes `make gls`, and
+`make pnr` lays out every unit of both builds without a routing or timing
+fault at 80 MHz. The measured figures, the layout tables, the known issues
+and what was run and what was not are given below.
+
 ## Block diagram
 
 ```
@@ -107,14 +114,14 @@ come from simulation and do not depend on the machine.
 
 | Figure | RS(255,239) | RS(255,223) | Target | Measured by |
 |---|---|---|---|---|
-| Top-level cases with every output word bit-exact to the model | 35 of 35 | 34 of 34 | every word | `make test` (`lcc_*`) |
+| Top-level cases with every output word bit-exact to the model | 39 of 39 | 38 of 38 | every word | `make test` (`lcc_*`) |
 | Output period, input always valid, random sink ready 75% / 40% | 360 cycles | 961 cycles | 384 / 1,024 | `make test` (`*_throughput`, `*_rate_interp`) |
 | Largest last-in to last-out latency, every case but `*_sink_toggle`, words in flight through a full sink stall left out | 1,461 cycles | 3,045 cycles | 1,536 / 4,096 | `make test` (`*_early_full`) |
 | Interpolation and selection, error-free word at ETA_MAX | 286 cycles | 806 cycles | stage budget 340 / 960 | `make test` (`*_clean_eta_max`) |
 | Re-encoder, every word | 108 cycles | 332 cycles | stage budget 200 / 500 | `make test` (assertion `a_latency` of `rbl_reencoder` on every word of every case) |
 | Words with some vector at most t errors that are corrected (10,002 model words) | 100% | 100% | 99% | `make test` (`gain_correction_*`) |
 | Fixed-point / floating-point frame failures, 5,000 frames at 1% floating FER, 2.5 LLR steps per natural unit | 40 / 36 | 69 / 64 | within 10% | `make test` (`gain_fixed_point_*`) |
-| Line and branch coverage of `rtl/` (91 points excluded with reasons, 98.8% without) | 100%, 100% | | 90% | `make coverage` |
+| Line and branch coverage of `rtl/` (149 points excluded with reasons, most of them the support logic of assertions; 98.8% without) | 100%, 100% | | 90% | `make coverage` |
 | Cover points of the test plan hit | 18 of 18 | 18 of 18 | all | `make coverage` |
 | Mutants killed (deliberate test bugs applied to a copy) | 29 of 30, and m29 marked equivalent in the table | | | `make mutants` |
 | Slot scheduler proofs (ordering, ownership, nothing lost, every word freed within 28 cycles under the stated environment) | unbounded, pass | | | `make formal` |
@@ -188,8 +195,8 @@ Metal4 rails (`syn/pdn.tcl`). Every run is checked by `syn/pnr_report.py`,
 which reads the flow's reports and times the routed design at both corners
 with its parasitics. A unit passes with every net routed, no router DRC
 violation and no negative setup or hold slack at the slow (1.08 V) and fast
-(1.32 V) corners at 12.5 ns. The results of the runs that have finished are
-given below, one row per unit and build.
+(1.32 V) corners at 12.5 ns. The results are given below, one row per unit
+and build, each from `make pnr-UNIT-BUILD`.
 
 | Unit | Build | Cells | Area (um2) | Setup slow (ns) | Setup fast (ns) | Hold slow (ns) | Hold fast (ns) | DRC | Routed | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -197,11 +204,16 @@ given below, one row per unit and build.
 | ctrl | 255_223 | 3,687 | 59,804 | +1.000 | +1.729 | +0.445 | +0.186 | 0 | yes | pass |
 | ingest | 255_239 | 4,068 | 64,714 | +0.384 | +2.266 | +0.268 | +0.180 | 0 | yes | pass |
 | ingest | 255_223 | 7,166 | 116,082 | +0.487 | +2.300 | +0.244 | +0.164 | 0 | yes | pass |
+| interp | 255_239 | 19,145 | 280,103 | +1.081 | +4.068 | +0.401 | +0.142 | 0 | yes | pass |
+| interp | 255_223 | 26,925 | 412,647 | +0.029 | +3.604 | +0.397 | +0.129 | 0 | yes | pass |
 | outcheck | 255_239 | 2,904 | 99,185 | +1.555 | +2.267 | +0.398 | +0.144 | 0 | yes | pass |
 | outcheck | 255_223 | 4,284 | 118,860 | +1.504 | +2.251 | +0.431 | +0.151 | 0 | yes | pass |
 | recover | 255_239 | 4,691 | 75,120 | +2.330 | +2.866 | +0.315 | +0.184 | 0 | yes | pass |
 | recover | 255_223 | 7,483 | 116,263 | +2.338 | +2.871 | +0.504 | +0.174 | 0 | yes | pass |
+| reencoder | 255_239 | 13,503 | 180,115 | +1.575 | +4.217 | +0.350 | +0.107 | 0 | yes | pass |
+| reencoder | 255_223 | 21,523 | 289,339 | +2.441 | +4.583 | +0.459 | +0.168 | 0 | yes | pass |
 | select | 255_239 | 6,484 | 100,803 | +2.934 | +4.767 | +0.411 | +0.176 | 0 | yes | pass |
+| select | 255_223 | 9,713 | 159,990 | +2.950 | +4.744 | +0.310 | +0.114 | 0 | yes | pass |
 | word_buf | 255_239 | 694 | 120,080 | +2.369 | +4.436 | +0.521 | +0.203 | 0 | yes | pass |
 | word_buf | 255_223 | 694 | 120,080 | +2.369 | +4.436 | +0.521 | +0.203 | 0 | yes | pass |
 
@@ -213,27 +225,32 @@ multiplexer. Its boundary budget then moved to the SRAM side, because
 `rbl_recover` registers that data as it arrives, and the second run passed.
 `rbl_word_buf` has no build parameters, so its 255_223 run lays out the same
 netlist. The first run of `ingest` of RS(255,223) was stopped after 19
-repair passes of detailed routing had left the same 21 Metal3 spacing faults,
-between east-edge pins and the VDD via stacks where the Metal1 rails meet the
-core ring. Its pins now sit on the north and south edges (`syn/config.mk`).
+repair passes of detailed routing had left the same 21 Metal3 spacing
+faults, between east-edge pins and the VDD via stacks where the Metal1 rails
+meet the core ring. Its pins now sit on the north and south edges
+(`syn/config.mk`). `select` of RS(255,223) is laid out at 30% utilization
+and a placement density of 0.45 (`syn/config.mk`), the other units without
+SRAM macros at 40% and 0.60.
 
-The following runs did not finish detailed routing, so they have no timing
-or final DRC figure. The count given is the router's violation count after
-its last completed pass, mostly Metal2 shorts and spacing faults.
+The larger units need many passes of the detailed router, and their first
+runs were stopped while it was still working. For these units, the layout
+in the table took the placement and global route of the last stopped run and
+ran detailed routing again to the end. The router's violation count after
+each pass is given below. A run that reaches zero then repairs antennas and
+routes the repaired nets again, which gives the second group of counts.
 
-| Unit | Build | Cells at routing | Runs | Router violations, last completed pass | Last run |
-|---|---|---|---|---|---|
-| interp | 255_239 | 19,143 | 1 | 13,027 after the first pass | stopped in the second pass |
-| interp | 255_223 | 26,903 | 2 | 18,842 after the first pass | stopped in the second pass |
-| reencoder | 255_239 | 13,502 | 1 | 10,328 after the first pass | stopped in the second pass |
-| reencoder | 255_223 | 21,519 | 2 | 17,091 after the first pass | stopped in the second pass |
-| select | 255_223 | 9,712 | 2 | 4,121 after the second pass (4,180 and 4,199 in the run at 40%) | stopped in the third pass |
+| Unit | Build | Router violations after each pass |
+|---|---|---|
+| interp | 255_239 | 13,027, 6,956, 6,632, 512, 0, then 13, 1, 0 |
+| interp | 255_223 | 18,842, 9,574, 8,734, 798, 16, 0, then 223, 33, 10, 0 |
+| reencoder | 255_239 | 10,328, 5,923, 5,461, 461, 13, 1, 1, 1, 1, 0, then 10, 0 |
+| reencoder | 255_223 | 17,091, 9,866, 8,994, 897, 19, 0, then 102, 6, 14, 0 |
+| select | 255_223 | 7,594, 4,121, 3,688, 313, 3, 1, 1, 0, then 58, 12, 7, 0 |
 
-The two `select` runs of RS(255,223) differ in core size: the first at 40%
-utilization and a placement density of 0.60, the second at 30% and 0.45
-(`syn/config.mk`). The second run of `interp` and `reencoder` of RS(255,223)
-repeated the first, which had been stopped in the same pass. Cells at routing
-are the instances of the global-routing stage, hold buffers included.
+The worst setup path of `interp` of RS(255,223), +0.029 ns at the slow
+corner, runs from the boundary input i_start, which has half the period,
+through the buffer tree that fans it out to the result registers and a hold
+delay cell on their input.
 
 ## Known issues
 
@@ -252,19 +269,16 @@ are the instances of the global-routing stage, hold buffers included.
   ready on every other cycle in RS(255,239) (2,305 cycles). The
   specification rates latency with the sink ready on a random 75% or 40% of
   cycles, and the testbench checks the bound only there.
-- Layout (`make pnr`) has not passed for `interp` and `reencoder` of both
-  builds and for `select` of RS(255,223). Detailed routing did not converge
-  in the runs made, which left thousands of router violations, mostly
-  Metal2 shorts and spacing faults (section Layout, second table).
-  `interp`, `reencoder` and `select` of RS(255,223) have had two runs each,
-  `interp` and `reencoder` of RS(255,239) one. The block is not released
-  until these units route.
+- `interp` of RS(255,223) meets setup at the slow corner by only
+  +0.029 ns after layout (section Layout). A register on i_start inside the
+  unit, or a smaller hold budget at its boundary, would widen the margin.
 - The hold budget of the unit boundaries (minimum input delay 0 and the
   flow's 0.2 ns hold margin) costs hold buffers on registers that take a
-  boundary input directly, and these crowd the routing of the larger units.
-  Clock tree synthesis inserted 3,332 of them in `interp` and 1,570 in
-  `reencoder` of RS(255,223), 1,784 and 881 in RS(255,239), and 1,419 in
-  `select` of RS(255,223) (`make pnr`, log of stage 4_1_cts).
+  boundary input directly. Clock tree synthesis inserted 3,332 of them in
+  `interp` and 1,570 in `reencoder` of RS(255,223), 1,784 and 881 in
+  RS(255,239), and 1,419 in `select` of RS(255,223) (`make pnr`, log of
+  stage 4_1_cts). They add area and routing, and a minimum input delay
+  matched to the sending register would save most of them.
 - `ingest` decides whether the first beat of a frame ends it from tlast and
   from i_cfg_n_s, although N_s of at least NSYM+1 never ends a frame at its
   first beat. That comparison sits on the unit's worst setup path
@@ -273,29 +287,67 @@ are the instances of the global-routing stage, hold buffers included.
   `make elab`, `make test`, `make coverage`, the ingest mutants and a Yosys
   equivalence check against the present logic over the legal N_s range, and
   its RS(255,239) layout had +2.243 ns. Its synthesized netlist failed
-  `make gls`, with unknown data in 4 of 5 words of the second pass, so the
-  present form was kept until the cause is found.
+  `make gls`, and the present form was kept. The cause is X-pessimism in
+  another unit, see the next item.
+- Some registers without reset are cleared by a first-step term
+  (`first ? 0 : acc`), and synthesis can fold that clear into the logic so
+  that a 4-state gate-level simulation never resolves them. With the
+  countdown form of `ingest`, synthesis mapped the next state of bit 5 of
+  `count_r` in `rbl_select` as Q AND NOT Q, which is 0 in hardware but stays
+  unknown in Icarus, and the unknown reached the selected vector and the
+  output data. Randomized initial state in the RTL (Verilator, 20 seeds) and
+  forcing that one bit for a single cycle in the netlist both pass, so the
+  RTL does not depend on the start value. A reset on `count_r` made both
+  ingest forms pass `make gls` in a side run. It is not applied, because it
+  changes `rbl_select`, whose layouts pass. `syndrome_r`, `diff_count_r` and
+  `sym_e_r` of `rbl_outcheck` and `prev_comb_r`, `prev_quot_r` and the held
+  values of `rbl_interp_stream` have the same pattern, and a new synthesis
+  can remap them too.
+- A few registers that hold per-word settings have no reset and rely on
+  their valid flags (`e_r` and `n_s_r` of `rbl_recover`, which drive the
+  SRAM address while its enable is low after reset, `n_s_r` of `rbl_select`,
+  `eta_r` of `rbl_interp`, `fetch_e_r` and the slot contexts of
+  `rbl_outcheck`, `flip_rank_r` of `rbl_reencoder`).
 - The gate-level run from X cannot resolve the first word through the
   syndrome registers of `rbl_outcheck`, which have no reset, so that word is
   compared bit-exact only in the second pass after a further reset.
 - The coverage figure counts Verilator's statement blocks and branch arms,
   which is coarse. The corner cases rest on the cover points.
+- No word of the test cases, nor about 7,000 further words drawn from the
+  model, has a selected vector together with the fallback, so the rule that
+  the status beat keeps the selected vector on fallback is not exercised.
+- Six RTL files (`rbl_lcc_top`, both build wrappers, `rbl_types_pkg`,
+  `rbl_gf_pkg`, `rbl_apb_regs`) differ from the output of
+  `verible-verilog-format --wrap_spaces=2 --column_limit=100`, because their
+  columns are aligned by hand, and no format check runs.
+- `divide_r` of `rbl_interp` is a second copy of `it_unified_r`.
 
 ## What was run
 
 This state was checked by `.ci/run` on a clean clone with an empty HOME:
-`make lint`, `make elab`, `make formal`, `make test` (77 passed, and the
-known failure `gain_fixed_point_255_239`), `make coverage` (69 cases over
-the six build variants) and `make mutants` (29 of 30 killed, m29 marked
-equivalent). It took 9 minutes of wall time and 57 minutes of processor time
-on 8 cores. Half the processor time, about 29 minutes, is the least that a
-2-core machine needs, so the 30-minute aim is met with little margin. `make
-synth` and `make gls` ran on the RS(255,239) netlist of this RTL and passed.
-The RS(255,223) synthesis figures come from the same RTL. `make pnr` ran for
-every unit of both builds, with the results and the unfinished runs given
-under Layout. The mutant m29 was proved
-equivalent by `dv/mutants/prove.sh` for NSYM 16 and 32. `make scale` was not
-run again for this state, and its pick does not depend on the RTL. Not run:
-the gate-level simulation of a routed netlist, the RS(255,223) netlist in
-Icarus, DRC and LVS sign-off decks outside the flow's own router checks, and
-the layout of the whole block at once.
+`make lint`, `make elab`, `make formal`, `make test` (85 passed, among them
+the 77 top-level cases, and the known failure `gain_fixed_point_255_239`),
+`make coverage` (77 cases over the six build variants) and `make mutants`
+(29 of 30 killed, m29 marked equivalent). It took 10 minutes of wall time
+on 8 cores, one layout run going beside it, and 51 minutes of processor
+time. Half the processor time, about 26 minutes, is the least that a 2-core
+machine needs, so the 30-minute aim is met with little margin. `make synth`
+and `make gls` ran on the RS(255,239) netlist of this RTL, before two
+declarations were reformatted, and passed with the cell count and slack
+given above. The RS(255,223) synthesis figures
+come from the same RTL. The mutant m29 was proved equivalent by
+`dv/mutants/prove.sh` for NSYM 16 and 32. `make scale` was not run again
+for this state, and its pick does not depend on the RTL.
+
+`make pnr` ran for every unit of both builds, with the results given under
+Layout. Those runs were made on earlier states of the repository. Between
+them and this state, the RTL of the laid-out units changed only inside the
+assertion blocks (`ifndef SYNTHESIS`), which synthesis does not read, and in
+whitespace, and `syn/` changed only in comments, in the form but not the
+values of its constraints, and in the per-unit settings named under Layout,
+so the netlists are the same. The whole-block synthesis after the assertion
+changes gives the same cell count and slack as before them.
+
+Not run: the gate-level simulation of a routed netlist, the RS(255,223)
+netlist in Icarus, DRC and LVS sign-off decks outside the flow's own router
+checks, and the layout of the whole block at once.
