@@ -115,6 +115,7 @@ module rbl_axis_source #(
   // A task may offer a beat at the same drive point, before or after this
   // process runs, so offer applies the same rule itself.
   initial begin
+    wait (wobble);
     forever begin
       @(posedge i_clk);
       #1;
