@@ -331,7 +331,10 @@ the 77 top-level cases, and the known failure `gain_fixed_point_255_239`),
 (29 of 30 killed, m29 marked equivalent). It took 10 minutes of wall time
 on 8 cores, one layout run going beside it, and 51 minutes of processor
 time. Half the processor time, about 26 minutes, is the least that a 2-core
-machine needs, so the 30-minute aim is met with little margin. `make synth`
+machine needs, so the 30-minute aim is met with little margin. After that run, the
+source model's payload-change process was made to wait for its mode, a
+change checked with the cases `*_src_wobble`, `lcc_255_239_smoke` and
+`lcc_255_239_reset_held` and with `make gls`, which gave the same figures. `make synth`
 and `make gls` ran on the RS(255,239) netlist of this RTL, before two
 declarations were reformatted, and passed with the cell count and slack
 given above. The RS(255,223) synthesis figures
