@@ -1,5 +1,5 @@
 // =============================================================================
-// rbl_gf_pkg.sv : GF(2^8) arithmetic and elaboration-time tables
+// rbl_gf_pkg.sv : Galois-field arithmetic and elaboration-time tables
 // =============================================================================
 
 package rbl_gf_pkg;
@@ -17,45 +17,95 @@ package rbl_gf_pkg;
   localparam int GF_INV_STAGES = 4;
 
   // ---------------------------------------------------------------------------
-  // Multiplication
+  // Fields of any width up to GF_W
   // ---------------------------------------------------------------------------
-  // Shift-and-add product reduced by the field polynomial. With a constant
-  // polynomial and one constant operand this folds to a constant multiplier.
-  function automatic gf_t gf_mul(input gf_t a, input gf_t b, input gf_poly_t poly);
+  // Elements of GF(2^width) sit in the low bits of gf_t and the polynomial in
+  // the low width+1 bits of gf_poly_t. With constant width and polynomial and
+  // one constant operand the product folds to a constant multiplier.
+  function automatic gf_t gfw_mul_alpha(input gf_t a, input gf_poly_t poly, input int width);
+    gf_t mask;
+    mask = gf_t'((1 << width) - 1);
+    return a[width-1] ? (((a << 1) ^ poly[GF_W-1:0]) & mask) : ((a << 1) & mask);
+  endfunction
+
+  function automatic gf_t gfw_mul(input gf_t a, input gf_t b, input gf_poly_t poly,
+                                  input int width);
     gf_t acc;
     gf_t shifted;
     acc     = '0;
     shifted = a;
-    for (int bit_index = 0; bit_index < GF_W; bit_index++) begin
+    for (int bit_index = 0; bit_index < width; bit_index++) begin
       if (b[bit_index]) acc = acc ^ shifted;
-      shifted = shifted[GF_W-1] ? ((shifted << 1) ^ poly[GF_W-1:0]) : (shifted << 1);
+      shifted = gfw_mul_alpha(shifted, poly, width);
     end
     return acc;
   endfunction
 
+  // alpha^exponent for any integer exponent, negative included
+  function automatic gf_t gfw_alpha_pow(input int exponent, input gf_poly_t poly, input int width);
+    int  order;
+    int  reduced;
+    gf_t value;
+    order   = (1 << width) - 1;
+    reduced = exponent % order;
+    if (reduced < 0) reduced = reduced + order;
+    value = gf_t'(1);
+    for (int step = 0; step < reduced; step++) value = gfw_mul_alpha(value, poly, width);
+    return value;
+  endfunction
+
+  function automatic gf_t gfw_pow(input gf_t a, input int exponent, input gf_poly_t poly,
+                                  input int width);
+    gf_t value;
+    value = gf_t'(1);
+    for (int step = 0; step < exponent; step++) value = gfw_mul(value, a, poly, width);
+    return value;
+  endfunction
+
+  // discrete log of a nonzero element, -1 for zero
+  function automatic int gfw_log_const(input gf_t a, input gf_poly_t poly, input int width);
+    gf_t value;
+    value = gf_t'(1);
+    for (int exponent = 0; exponent < (1 << width) - 1; exponent++) begin
+      if (value == a) return exponent;
+      value = gfw_mul_alpha(value, poly, width);
+    end
+    return -1;
+  endfunction
+
+  // The residue x generates all units exactly when the polynomial is
+  // primitive, so an order check is enough.
+  function automatic bit gfw_is_primitive(input gf_poly_t poly, input int width);
+    gf_t value;
+    if (!poly[width] || !poly[0]) return 1'b0;
+    value = gf_t'(1);
+    for (int exponent = 1; exponent < (1 << width); exponent++) begin
+      value = gfw_mul_alpha(value, poly, width);
+      if (value == gf_t'(1)) return (exponent == (1 << width) - 1);
+    end
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // GF(2^8)
+  // ---------------------------------------------------------------------------
+  function automatic gf_t gf_mul(input gf_t a, input gf_t b, input gf_poly_t poly);
+    return gfw_mul(a, b, poly, GF_W);
+  endfunction
+
   function automatic gf_t gf_mul_alpha(input gf_t a, input gf_poly_t poly);
-    return a[GF_W-1] ? ((a << 1) ^ poly[GF_W-1:0]) : gf_t'(a << 1);
+    return gfw_mul_alpha(a, poly, GF_W);
   endfunction
 
   // ---------------------------------------------------------------------------
   // Constant functions for elaboration
   // ---------------------------------------------------------------------------
-  // alpha^exponent for any integer exponent, negative included
   function automatic gf_t gf_alpha_pow(input int exponent, input gf_poly_t poly);
-    int  reduced;
-    gf_t value;
-    reduced = exponent % GF_ORDER;
-    if (reduced < 0) reduced = reduced + GF_ORDER;
-    value = 8'h01;
-    for (int step = 0; step < reduced; step++) value = gf_mul_alpha(value, poly);
-    return value;
+    return gfw_alpha_pow(exponent, poly, GF_W);
   endfunction
 
   function automatic gf_t gf_pow(input gf_t a, input int exponent, input gf_poly_t poly);
-    gf_t value;
-    value = 8'h01;
-    for (int step = 0; step < exponent; step++) value = gf_mul(value, a, poly);
-    return value;
+    return gfw_pow(a, exponent, poly, GF_W);
   endfunction
 
   // a^254, zero maps to zero
@@ -63,28 +113,12 @@ package rbl_gf_pkg;
     return gf_pow(a, GF_ORDER - 1, poly);
   endfunction
 
-  // discrete log of a nonzero element, -1 for zero
   function automatic int gf_log_const(input gf_t a, input gf_poly_t poly);
-    gf_t value;
-    value = 8'h01;
-    for (int exponent = 0; exponent < GF_ORDER; exponent++) begin
-      if (value == a) return exponent;
-      value = gf_mul_alpha(value, poly);
-    end
-    return -1;
+    return gfw_log_const(a, poly, GF_W);
   endfunction
 
-  // The residue x generates all 255 units exactly when the polynomial is
-  // primitive, so an order check is enough.
   function automatic bit gf_is_primitive(input gf_poly_t poly);
-    gf_t value;
-    if (!poly[GF_W] || !poly[0]) return 1'b0;
-    value = 8'h01;
-    for (int exponent = 1; exponent <= GF_ORDER; exponent++) begin
-      value = gf_mul_alpha(value, poly);
-      if (value == 8'h01) return (exponent == GF_ORDER);
-    end
-    return 1'b0;
+    return gfw_is_primitive(poly, GF_W);
   endfunction
 
   // ---------------------------------------------------------------------------
