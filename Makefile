@@ -13,7 +13,7 @@ CCACHE            := $(shell command -v ccache)
 export OBJCACHE   ?= $(CCACHE)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: all lint elab test coverage formal gain sweep scale mutants synth pnr gls clean
+.PHONY: all lint elab test coverage formal gain sweep scale mutants synth synth-bch pnr gls clean
 
 all: lint elab test
 
@@ -97,6 +97,17 @@ synth:
 	    RUN_LOG_NAME_STEM=rbl_sta run || exit 1; \
 	  $(PYTHON) syn/report.py $$b $(SYNTH_DIR)/$$b || exit 1; \
 	done
+
+BCH_SYNTH_DIR = $(SYNTH_DIR)/bch
+
+synth-bch:
+	mkdir -p $(BCH_SYNTH_DIR)
+	$(MAKE) -C $(BCH_SYNTH_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  RBL_UNIT=bch WORK_HOME=$(BCH_SYNTH_DIR) NUM_CORES=$(NUM_CORES) synth
+	$(MAKE) -C $(BCH_SYNTH_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  RBL_UNIT=bch WORK_HOME=$(BCH_SYNTH_DIR) RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl \
+	  RUN_LOG_NAME_STEM=rbl_sta run
+	$(PYTHON) syn/report.py bch $(BCH_SYNTH_DIR) rbl_bch_top
 
 # -----------------------------------------------------------------------------
 # Layout unit by unit on IHP SG13G2 (outside CI)

@@ -2,8 +2,10 @@
 # config.mk : OpenROAD flow setup on IHP SG13G2
 # =============================================================================
 
-# RBL_UNIT names a unit that rbl_lcc_top instantiates, or lcc for the build
-# top. The build top is synthesized and timed. Layout runs unit by unit.
+# RBL_UNIT names a unit that rbl_lcc_top instantiates, lcc for the build top
+# of the Reed-Solomon block, or bch for the telecommand BCH decoder. The build
+# top is synthesized and timed, and its layout runs unit by unit. The BCH
+# decoder has no SRAM macro and is synthesized and laid out whole.
 RBL_BUILD ?= 255_239
 RBL_UNIT  ?= lcc
 RBL_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -33,7 +35,11 @@ PARAMS_select    = NSYM $(NSYM)
 PARAMS_recover   = NSYM $(NSYM)
 PARAMS_outcheck  = NSYM $(NSYM)
 
-ifeq ($(RBL_UNIT),lcc)
+ifeq ($(RBL_UNIT),bch)
+export DESIGN_NAME     = rbl_bch_top
+export DESIGN_NICKNAME = rbl_bch_top
+export VERILOG_FILES   = $(addprefix $(RBL_ROOT)/rtl/,$(shell cat $(RBL_ROOT)/rtl/rbl_bch.f))
+else ifeq ($(RBL_UNIT),lcc)
 export DESIGN_NAME     = rbl_lcc_$(RBL_BUILD)
 export DESIGN_NICKNAME = rbl_lcc_$(RBL_BUILD)
 export VERILOG_FILES   = $(addprefix $(RBL_ROOT)/rtl/,$(shell cat $(RBL_ROOT)/rtl/rbl_core.f)) \
@@ -45,8 +51,9 @@ export VERILOG_FILES      = $(addprefix $(RBL_ROOT)/rtl/,$(shell cat $(RBL_ROOT)
 export VERILOG_TOP_PARAMS = $(PARAMS_$(RBL_UNIT))
 endif
 
+# The BCH decoder keeps its codeblock slots in flops behind rbl_ram_sp.
 export PLATFORM        = ihp-sg13g2
-export VERILOG_DEFINES = -D RBL_SRAM_MACRO
+export VERILOG_DEFINES = $(if $(filter bch,$(RBL_UNIT)),,-D RBL_SRAM_MACRO)
 export SDC_FILE        = $(RBL_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

@@ -6,9 +6,11 @@ import re
 import sys
 from pathlib import Path
 
+# The design is rbl_lcc_<build>, or the name given as a third argument
 build, work = sys.argv[1], Path(sys.argv[2])
-stat = work / "reports/ihp-sg13g2" / f"rbl_lcc_{build}" / "base/synth_stat.txt"
-sta = work / "logs/ihp-sg13g2" / f"rbl_lcc_{build}" / "base/rbl_sta.log"
+design = sys.argv[3] if len(sys.argv) > 3 else f"rbl_lcc_{build}"
+stat = work / "reports/ihp-sg13g2" / design / "base/synth_stat.txt"
+sta = work / "logs/ihp-sg13g2" / design / "base/rbl_sta.log"
 
 fields = {}
 try:
@@ -29,9 +31,9 @@ if match:
 
 missing = [key for key in ("area_um2", "rbl_cells", "rbl_wns_slow") if key not in fields]
 if missing:
-    sys.exit(f"synth report for {build} lacks {', '.join(missing)}")
+    sys.exit(f"synth report for {design} lacks {', '.join(missing)}")
 
-print(f"rbl_lcc_{build}: cells {fields['rbl_cells']}, area {fields['area_um2']:.0f} um2, "
+print(f"{design}: cells {fields['rbl_cells']}, area {fields['area_um2']:.0f} um2, "
       f"worst setup slack (slow corner, data pins) {fields['rbl_wns_slow']} ns")
 
 errors = []
@@ -53,7 +55,7 @@ for check in ("in", "out"):
     elif paths:
         errors.append(f"stream check {check} finds {len(paths)} paths: {', '.join(paths)}")
     else:
-        print(f"rbl_lcc_{build}: no combinational stream path {check}")
+        print(f"{design}: no combinational stream path {check}")
 
 if errors:
-    sys.exit(f"rbl_lcc_{build}: " + "; ".join(errors))
+    sys.exit(f"{design}: " + "; ".join(errors))
