@@ -85,10 +85,27 @@ Cycles with tready low                                     Cause
 every cycle in which i_rst_n is low                        reset
 the 7 - i cycles after a tlast on beat i < 7               fill beats
 with beat 7 next, every cycle before K_prev + 240          pacing
-with a first beat next, from the end of the previous       codeblock slots
+with a first beat next, from the end of the previous       ingest hand-off
 codeblock until one cycle after the block can take a new
 one
 =========================================================  ==================
+
+Within a codeblock, tready is therefore high at beats 1 to 6, and after a
+codeblock without tlast on beat 7 it is high for every dropped beat. Let L be
+the cycle of the last row of a codeblock: the cycle in which beat 7 is
+accepted, or cycle T + 7 - i for a tlast on beat i < 7 accepted in cycle T,
+when the last fill beat is inserted. Ingest finishes the codeblock in cycle
+L + 3, or in its completion cycle K if that is later. The re-encoder takes the
+codeblock in the next cycle, and the block can take a new codeblock 1 cycle
+after that. While the codeblock ahead is still in the re-encoder, the
+re-encoder takes it 1 cycle after that codeblock moves on to interpolation,
+an event that the ports do not show. tready rises for the next first beat 2
+cycles after the re-encoder has taken the codeblock, and not before D + 1,
+where D is the cycle of the accepted tlast beat that ends a run of dropped
+beats (D = K when there is none). With the block otherwise idle, this is
+cycle max(L + 6, K + 3, D + 1) exactly. The four stages hold one codeblock
+slot each, so a slot is always free when ingest is idle, and the slots never
+hold tready low on their own.
 
 3. Output stream
 ================

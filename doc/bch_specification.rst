@@ -364,9 +364,12 @@ tlast) is accepted, but no sooner than ADMIT_PERIOD cycles after the
 completion of the previous codeblock. Beat 7 is held with tready low until
 then. An early tlast is accepted, its fill is inserted at once, and only the
 completion waits. tready comes from a register gated by reset and never
-depends on the beat on the port. Ingest finishes a codeblock within 8 cycles
-of its last beat, so a source that sends one beat every 32 cycles finds
-tready high for the next codeblock's first beat.
+depends on the beat on the port. Ingest finishes a codeblock a few cycles
+after its last row (beat 7 or the last fill beat), or at its completion if
+that is later, and the re-encoder takes it at once when it is free. A source
+that sends one beat every 32 cycles therefore finds tready high for the next
+codeblock's first beat. The cycles in which tready is low are given in
+"Rabaul-LCC Telecommand BCH Decoder Interface", section 2.
 
 The streamer reads ahead into a two-entry skid buffer and sends one beat in
 every cycle in which the sink is ready. Backpressure reaches the input as a
@@ -388,6 +391,14 @@ Recovery and output check            80
 Output streaming                     8 beats at full sink rate
 ADMIT_PERIOD                         240
 ===================================  =========================
+
+Ingest raises ``o_done`` 3 cycles after the cycle in which its last row is
+accepted or inserted, or in the completion cycle if that is later. The 3
+cycles are the beat register, the sort of the eight lanes and the merge with
+the held candidates. The re-encoder copies its inputs in the cycle of
+``i_start`` and then looks up one candidate per cycle in the tables of
+alpha^e and of the flipped values, so it raises ``o_done`` 5 cycles after
+``i_start``.
 
 Interpolation needs 3 forward steps and 2^ETA - 1 unified iterations. With
 serial coefficients an iteration takes d_x + 1 + P cycles for pipeline depth
