@@ -154,7 +154,8 @@ Check           What it covers
 unit_interp     q0 and q1 of every vector, vanishing at every point, every Gray step
                 at ETA_MAX, forward-step weight ties, the cycle count of every
                 iteration against section 5 of the specification, backpressure,
-                reset in mid-word
+                reset in mid-word, word inputs random from the second cycle
+                after ``i_start``
 unit_recover    every case A to D of recovery many times, zero gating, the inverter
                 for all 256 inputs, FCR 0, 1 and 7, FIELD_POLY 0x11D, 0x12B and 0x187,
                 selection with its queue
@@ -258,17 +259,15 @@ Word  Content                                         Expected outcome
 
 Every flip-flop and SRAM word starts unknown. i_rst_n is held low for 16
 cycles while an input beat and an APB write are offered, and the case then
-runs twice. Pass 1 starts right after this reset. Pass 2 follows a second
-reset of 16 cycles with the block idle and must be bit-exact. In pass 1 an
-unknown bit of tdata, tuser or a counter is counted and printed rather than
-failed, because the zero-delay gate models cannot resolve some logic that
-masks a register without reset, and a known bit that differs still fails.
-The unknown bits of pass 1 come from ``syndrome_r`` of rbl_outcheck, whose
-old value the RTL discards at the first symbol of a word. The netlist keeps
-old syndrome bits on both sides of that choice, so an unknown start value
-survives into the verdict of word 0 and the beats it selects. Pass 1 must
-therefore keep every control output known, and pass 2 must be bit-exact. The
-checks are listed below.
+runs twice. Pass 1 starts right after this reset, and pass 2 follows a second
+reset of 16 cycles with the block idle. Both passes must be bit-exact, and an
+unknown bit of tdata, tuser, tlast or a register read counts as wrong.
+Registers whose old value the RTL discards at the first step of a word are
+reset for this reason: the syndromes and change count of rbl_outcheck, the
+root count of rbl_select and the held terms of rbl_interp_stream. Synthesis
+can map such a discard to logic that reads the old value on both sides of
+the choice, which a zero-delay simulation cannot resolve from an unknown
+start. The checks are listed below.
 
 ============================  =========================================================
 Check                         Rule
@@ -281,8 +280,8 @@ Reset                         tready, tvalid and pready low in reset after its f
 Registers after reset         STATUS, ETA, NS, BUILD_CODE and BUILD_FIELD at their reset
                               values after each reset, the first read in the first cycle
                               out of reset
-Beat comparison               every output beat (tdata, tuser, tlast) equals the model's,
-                              with no missing or extra beat
+Beat comparison               every output beat (tdata, tuser, tlast) of both passes
+                              equals the model's, with no missing or extra beat
 Stable output                 tdata, tuser and tlast held while tvalid is high and
                               tready low
 APB                           no wait state and no PSLVERR on any access
@@ -290,8 +289,8 @@ Counters                      the six counters equal the model's counts after ea
 Watchdog                      no transfer for 1,536 cycles, or a run over 100,000 cycles
 ============================  =========================================================
 
-The run ends with one line per pass, giving the words out, the words that
-were bit-exact and the unknown bits of pass 1, a line with the cycles
+The run ends with one line per pass, giving the words out and the words that
+were bit-exact, a line with the unknown bits seen, a line with the cycles
 simulated, then ``TEST PASSED`` or ``TEST FAILED``. vvp exits nonzero on a
 failure. The plusargs +seed=, +reset_cycles=, +sink_pct=, +src_gap_pct=,
 +watchdog= and +max_cycles= can be given in GLS_ARGS.
@@ -310,7 +309,259 @@ Cycles simulated               6,163
 Wall time of the simulation    96 s on a shared machine
 =============================  =========================================
 
-8. Not covered
+8. Telecommand BCH decoder
+==========================
+
+8.1 Environment
+---------------
+
+The telecommand BCH decoder has a top-level testbench of its own,
+rbl_bch_tb_top (file list dv/tb/rbl_bch_tb.f), built on the same AXI4-Stream
+source and sink, APB4 master and reporting package as the Reed-Solomon
+testbench. The model's generator dv/model/bch_gen.py writes the input beats
+and register writes of a case (``.stim``) and its expected output beats,
+per-codeblock facts and final counters (``.exp``). The runner treats a case
+file with ``"block": "bch"`` as a BCH case. It builds rtl/rbl_bch.f with the
+BCH file list, generates through the same cache as the Reed-Solomon cases and
+reports the same way. ``--block bch`` or ``--block lcc`` selects one block.
+
+The testbench does not rely on the expected file alone. It forms the hard
+bits, the reliabilities and the flip candidates of every codeblock from the
+LLRs it sends, and decodes them with a brute-force Chase decoder of its own.
+That decoder flips the candidates of each test vector in Gray order, takes
+the first vector within one bit of a codeword (found from the remainder by
+g(x) and a table of single-bit remainders), and applies the limits in force
+for the codeblock. It agrees with the selection rule of the specification
+because a vector qualifies exactly when it lies within one bit of a codeword.
+
+8.2 Checks on every codeblock
+-----------------------------
+
+The checks below run on every codeblock of every BCH case.
+
+==============================  ==========================================================
+Check                           Rule
+==============================  ==========================================================
+Beat comparison                 every output beat (tdata, tuser, tlast) equals the model's
+Model record                    the hard bits, reliabilities and candidates of the ``W``
+                                line equal those the testbench forms from the sent LLRs
+Brute-force Chase               the status beat and the information bits equal those of
+                                the testbench's own decoder
+Success                         fallback and reason are 0, and the 56 information bits,
+                                re-encoded by the testbench's CCSDS encoder, give a
+                                codeword that differs from the hard bits in exactly
+                                change_count positions whose reliabilities sum to
+                                soft_distance, both within the limits of the codeblock
+Fallback                        the information bits equal the hard bits
+Status fields                   filler equals the received filler bit, len_err equals the
+                                length error of the sent beats, bits 31:27 and
+                                tdata[31:8] of information beats are zero
+Order                           codeblocks leave in the order they entered, with the tag
+                                of their first beat on every beat, none lost or duplicated
+Latency                         at most 1,024 cycles from the accepted completing beat
+                                (beat 7 or an early tlast) to the transferred status beat
+Output stream                   tdata, tuser and tlast held, and tvalid kept high, while
+                                tvalid is high and tready low
+Input ready                     the rules of section 8.3
+Reset                           tready, tvalid and pready low in every cycle with i_rst_n
+                                low, pready high in every other cycle
+Counters                        the six counters and their shadows equal the ``K`` line
+                                at the end, or the model's counts of the codeblocks sent
+                                after the last reset
+Watchdog                        no transfer for 5,000 cycles, or the case's +max_cycles
+                                reached, fails the run
+==============================  ==========================================================
+
+The limits of a codeblock are the ETA, CHANGE_LIMIT and SOFT_LIMIT values
+written before its first beat. The latency check is turned off only in the
+cases whose sink stalls for longer than the bound.
+
+8.3 Input ready rule
+--------------------
+
+dv/tb/rbl_bch_input_check.sv follows the input stream at the ports: the beat
+position, the completion cycle K of every codeblock (an early tlast completing
+at the later of its own cycle and K_prev + 240), the fill cycles and the
+codeblocks in flight (first beat accepted, status beat not yet transferred).
+It requires tready low in every fill cycle and in every cycle before
+K_prev + 240 with beat 7 next, and high in every other cycle of a codeblock,
+including the beats dropped after a late tlast and beat 7 from K_prev + 240
+on. tready must not change inside a cycle, and once high must stay high until
+a beat is accepted.
+
+The wait for a free codeblock slot before a first beat depends on events
+inside the block, so it is checked loosely. tready may be low before a first
+beat while any codeblock is in flight. Once none is, it must be high from
+INGEST_TAIL + 2 cycles after the end of the previous codeblock and from two
+cycles after the last status beat.
+The first cycle out of reset is covered by this rule. The check therefore
+does not show that a block with a free slot raises tready in time. The
+throughput case with the paced source covers that for the rated rate, and the
+run prints the refused cycles with fewer than four codeblocks in flight and
+the longest wait. Such waits were seen in two situations that the interface
+does not name: after an early tlast, until its pending completion (up to 232
+cycles in len_early), and after a sink stall with three codeblocks in flight,
+while the previous codeblock waits to leave ingest (about 100 cycles in
+backpressure).
+
+8.4 Reset in traffic
+--------------------
+
+``+reset_at=`` lists the cycles, counted from the start of the simulation, at
+which the stimulus player resets the block. A beat on offer is withdrawn at
+that cycle. The reset lasts one to six cycles, while a first beat and an ETA
+write are offered, neither of which may be taken. An APB read of ETA has its
+access phase in the first cycle out of reset, and the first beat of the next
+codeblock is offered in that cycle and must be accepted there. The registers,
+the counters, the shadows and STATUS are then read and must hold their reset
+values or the counts since the reset.
+
+The reset cuts the codeblock being sent, whose remaining beats are not sent,
+and loses every codeblock whose status beat has not been transferred. The
+stimulus then continues with the next codeblock. Every codeblock is decoded
+from its own beats and the settings in force, so the expected file of the
+case serves unchanged: the scoreboard skips the entries of the lost
+codeblocks, and the final counters are counted from the model's status beats
+of the codeblocks sent after the last reset instead of the ``K`` line. When
+the settings in force differ from the reset values they are written again
+after the reset checks, and no first beat is then due in the first cycle.
+
+8.5 Measurements
+----------------
+
+Every run prints the measurements below, and ``run_tests.py`` copies the
+latency and the output period into its summary line.
+
+============================  ================================================  ============
+Measurement                   Definition                                        Target
+============================  ================================================  ============
+latency max                   largest number of cycles from the accepted        1,024
+                              completing beat to the transferred status beat
+throughput                    cycles between the status beats of the fifth      256
+                              and the last codeblock, divided by their number
+input period                  the same over the completing beats, with the      256
+                              paced source
+lag max                       largest delay of a paced beat behind its          none
+                              schedule, after the fourth codeblock
+============================  ================================================  ============
+
+With ``+tput_check`` a case fails when the target is missed. With the source
+always valid the output period is checked. A source paced at one beat every
+32 cycles caps the output at its own rate, so the paced case checks the input
+period instead. It rises above 256 only when the block holds the source back
+for good, and the latency bound, checked on every codeblock, then keeps the
+output up with the input.
+
+8.6 Cases
+---------
+
+The BCH cases (dv/tests/cases/bch_*.json) are listed below. All run with
+random initial state and assertions on, at fixed seeds.
+
+======================  ====================================================================
+Case                    What it adds
+======================  ====================================================================
+smoke                   a mix of clean, error, tie, candidate, undecodable, AWGN and random
+                        codeblocks, sink ready on a random 50% of cycles
+review_b1               the codeblock of finding DR-B1 and DR-B2 at ETA 1, and systematic
+                        candidates toggled back after a later transformation
+review_b3               30 AWGN codeblocks from a source paced at one beat every 32
+                        cycles, sink 25% random, input period asserted (DR-B3)
+review_b4               hard-decision input with one error at ETA 0, CHANGE_LIMIT 1 and
+                        SOFT_LIMIT 1023 (DR-B4)
+ties                    every magnitude equal, at four reliabilities and two ETA values
+eta                     clean, error and AWGN codeblocks at ETA 0 and ETA 4
+rbar_cand, s_cand       decoding needs a flip candidate in R-bar (e = 0, 1, 2), or in S
+toggled_back            the selected vector has an S candidate transformed and toggled back
+error_e0                an error at e = 0, at ETA 4 and 0
+parity_error            errors on the complemented parity bits
+filler_error            the filler bit received as 1
+undecodable             no vector qualifies, at ETA 4 and 0
+one_error_one_vector    exactly one vector within one bit of a codeword
+fallback                each limit reason (no vector, change count, soft distance)
+fallback_remainder      fallback with a nonzero remainder
+tail                    the noise-free CCSDS tail sequence at every ETA 0 to 4
+tail_noise              the tail sequence with noise at 6 and 3 dB, ETA 4 and 2
+len_early, len_late     tlast early by 1 to 7 beats, and late by 1 to 40 beats, with
+                        counter probes while completions are pending
+registers               settings changed between codeblocks, the register test
+                        (+reg_test) before the traffic, counter probes under traffic
+cfg_in_block            the settings of the next codeblock written inside the current one
+ccsds_detect            CHANGE_LIMIT 0, the CCSDS error-detecting mode
+ccsds_correct           ETA 0, CHANGE_LIMIT 1 and SOFT_LIMIT 1023, the error-correcting mode
+awgn                    75 AWGN codeblocks at 4, 5 and 6 dB, source gaps, sink 30% random
+throughput              30 AWGN codeblocks, source always valid, sink 25% random, output
+                        period asserted
+latency                 S candidates, undecodable and toggled-back codeblocks at ETA 4 from
+                        the paced source, sink 25% random
+reset                   two resets in traffic, each followed by a first beat and an APB
+                        access in the first cycle out of reset
+reset_output            the same from the paced source, each reset inside an output
+                        packet, with late-tlast codeblocks
+random_llr              280 codeblocks of random LLRs and AWGN at 2.5 dB, ETA 0 to 4, open,
+                        reset and tight limits
+backpressure            sink stalls of up to 1,500 cycles, source gaps, a refused beat's
+                        payload changed in every waiting cycle, length errors
+sink_toggle             sink ready every other cycle, random payload without tvalid
+======================  ====================================================================
+
+The register test reads every reset value, writes every value of ETA and
+CHANGE_LIMIT, checks PSLVERR for values out of range, merged byte strobes,
+read-only and unmapped offsets, and writes with every PPROT value.
+
+8.7 Testbench options
+---------------------
+
+The BCH cases set the plusargs below.
+
+=======================================  ===================================================
+Plusarg                                  Effect
+=======================================  ===================================================
++stim=, +exp=, +seed=                    input and expected files, seed
++src_mode=always|rated|gaps              source always valid, paced, or with random gaps
++src_period=N                            cycles per beat of the paced source (32)
++src_gap_pct=, +src_gap_max=             chance and longest length of a gap
++src_garbage, +src_wobble                random payload without tvalid, or while a beat waits
++sink_pct=N                              sink ready on a random N% of cycles
++sink_mode=toggle|stalls                 ready every other cycle, or random stalls
++sink_stall_every=, +sink_stall_max=     mean spacing and longest length of a stall
++cfg_mode=in_block                       next settings written inside the current codeblock
++reset_at=C1,C2                          resets at the given cycles
++reset_in_output                         each reset waits for an output packet in progress
++probe_every=N                           snapshot, shadows, counters and STATUS read about
+                                         every N cycles under traffic
++input_trace                             print the long waits for a first beat
++tput_check, +tput_skip=                 assert the period after skipping codeblocks
++latency_check=0                         report latency without asserting the bound
++reg_test                                register test before the traffic
++watchdog=, +max_cycles=, +drain=        cycle limits
+=======================================  ===================================================
+
+8.8 Results
+-----------
+
+``python3 dv/run_tests.py --block bch --jobs 2`` ran the 32 BCH cases in 31 s,
+with 75 s of CPU including the model build. The results are given below.
+
+=============================  ==============================================
+Result                         Value
+=============================  ==============================================
+Cases passed                   31 of 32
+Case failed                    fallback_remainder: the generator finds no
+                               codeblock that falls back with a nonzero
+                               remainder, because a selected vector always
+                               decodes to a codeword
+Codeblocks checked             802 transferred, every one equal to the model
+                               and to the brute-force Chase decoder
+Largest latency                309 cycles at sink 25% (bound 1,024), 486
+                               cycles after an early tlast whose completion
+                               was pending
+Output period, source burst    239.9 cycles per codeblock (target 256)
+Input period, paced source     256.0 cycles per codeblock, no beat held
+                               behind its schedule (target 256)
+=============================  ==============================================
+
+9. Not covered
 ==============
 
 Layout runs unit by unit (``make pnr``), and its state is given in the

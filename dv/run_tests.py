@@ -23,11 +23,15 @@ ROOT        = Path(__file__).resolve().parents[1]
 CASE_DIR    = ROOT / "dv" / "tests" / "cases"
 KNOWN_FILE  = ROOT / "dv" / "tests" / "known_failures.txt"
 TB_LIST     = ROOT / "dv" / "tb" / "rbl_tb.f"
+BCH_TB_LIST = ROOT / "dv" / "tb" / "rbl_bch_tb.f"
+BCH_RTL     = ROOT / "rtl" / "rbl_bch.f"
 COVER_FILE  = ROOT / "dv" / "tb" / "rbl_cover.sv"
 MODEL_DIR   = ROOT / "dv" / "model"
 GENERATOR   = MODEL_DIR / "gen.py"
+BCH_GEN     = MODEL_DIR / "bch_gen.py"
 PACKAGES    = ("numpy", "galois", "reedsolo")
 BUILDS      = ("255_239", "255_223")
+BLOCKS      = ("lcc", "bch")
 POLY        = 0x11D
 BUILD_LIMIT = 1800
 GEN_LIMIT   = 600
@@ -35,6 +39,7 @@ SIM_LIMIT   = 600
 CHECK_LIMIT = 900
 JOB_MEMORY  = 1.5e9
 GEN_FILES   = ("stim", "exp", "cor", "gen.log")
+BCH_FILES   = ("stim", "exp", "gen.log")
 
 # Scheduling ranks, lowest first
 RANK_BUILD = 0
@@ -67,7 +72,7 @@ FAILURE_LINE = re.compile(r"^(ERROR|MISMATCH|gen:)|^(\[\d+\] )?%(Error|Fatal)")
 
 SUMMARY_PATTERNS = (
     ("latency", re.compile(r"latency max (\d+)")),
-    ("period", re.compile(r"throughput ([\d.]+) cycles per word")),
+    ("period", re.compile(r"throughput ([\d.]+) cycles per (?:word|codeblock)")),
     ("interp", re.compile(r"error-free at ETA_MAX max (-?\d+)")),
 )
 
@@ -86,14 +91,30 @@ class Case:
         with open(path) as handle:
             data = json.load(handle)
         bench = data.get("tb", {})
-        self.build = str(data["build"])
-        self.fcr = number(data.get("fcr", 0))
-        self.field_poly = number(data.get("field_poly", POLY))
+        self.block = str(data.get("block", "lcc"))
         self.seed = number(bench.get("seed", data.get("seed", 1)))
         self.plusargs = list(bench.get("plusargs", []))
         self.timeout = number(bench.get("timeout_s", SIM_LIMIT))
+        if self.block == "bch":
+            self.build = "bch"
+            self.fcr = 0
+            self.field_poly = POLY
+            return
+        self.build = str(data["build"])
+        self.fcr = number(data.get("fcr", 0))
+        self.field_poly = number(data.get("field_poly", POLY))
+        if self.block not in BLOCKS:
+            raise ValueError(f"unknown block {self.block}")
         if self.build not in BUILDS:
             raise ValueError(f"unknown build {self.build}")
+
+    @property
+    def generator(self):
+        return BCH_GEN if self.block == "bch" else GENERATOR
+
+    @property
+    def files(self):
+        return BCH_FILES if self.block == "bch" else GEN_FILES
 
     @property
     def variant(self):
@@ -133,10 +154,17 @@ def list_sources(file_list, seen=None):
     return seen
 
 
-def build_model(variant, case, build_dir, coverage=False):
-    folder = build_dir / variant
-    obj = folder / "obj"
-    binary = obj / "Vrbl_tb_top"
+def build_command(case, obj, coverage):
+    """Verilator command, RTL file list and testbench file list of a case."""
+    if case.block == "bch":
+        arguments = list(VERILATOR_ARGS)
+        arguments[arguments.index("rbl_tb_top")] = "rbl_bch_tb_top"
+        extra = COVERAGE_ARGS if coverage else []
+        command = ["verilator", *arguments,
+                   "-Irtl", "-F", str(BCH_RTL.relative_to(ROOT)),
+                   "-F", str(BCH_TB_LIST.relative_to(ROOT)), *extra,
+                   "-Mdir", str(obj)]
+        return command, BCH_RTL, BCH_TB_LIST
     rtl_list = ROOT / "rtl" / f"rbl_lcc_{case.build}.f"
     extra = [*COVERAGE_ARGS, str(COVER_FILE.relative_to(ROOT))] if coverage else []
     command = ["verilator", *VERILATOR_ARGS,
@@ -145,12 +173,20 @@ def build_model(variant, case, build_dir, coverage=False):
                "-Irtl", "-F", str(rtl_list.relative_to(ROOT)),
                "-F", str(TB_LIST.relative_to(ROOT)), *extra,
                "-Mdir", str(obj)]
+    return command, rtl_list, TB_LIST
+
+
+def build_model(variant, case, build_dir, coverage=False):
+    folder = build_dir / variant
+    obj = folder / "obj"
+    binary = obj / ("Vrbl_bch_tb_top" if case.block == "bch" else "Vrbl_tb_top")
+    command, rtl_list, tb_list = build_command(case, obj, coverage)
     folder.mkdir(parents=True, exist_ok=True)
 
     # Rebuild only when a source or the command changed
     try:
-        sources = list_sources(rtl_list) + list_sources(TB_LIST)
-        if coverage:
+        sources = list_sources(rtl_list) + list_sources(tb_list)
+        if coverage and case.block != "bch":
             sources.append(COVER_FILE)
         digest = hashlib.sha256(" ".join(command).encode())
         for source in sources:
@@ -207,12 +243,12 @@ def model_digest():
     return digest.hexdigest()
 
 
-def fetch_generated(entry, prefix):
+def fetch_generated(entry, prefix, files=GEN_FILES):
     """Copy a cached generator result to prefix when every file matches its
     recorded hash."""
     try:
         manifest = json.loads((entry / "manifest.json").read_text())
-        contents = {suffix: (entry / suffix).read_bytes() for suffix in GEN_FILES}
+        contents = {suffix: (entry / suffix).read_bytes() for suffix in files}
     except (OSError, ValueError):
         return False
     for suffix, data in contents.items():
@@ -223,12 +259,12 @@ def fetch_generated(entry, prefix):
     return True
 
 
-def store_generated(entry, prefix):
+def store_generated(entry, prefix, files=GEN_FILES):
     """Add a generator result to the cache. The entry is written aside and
     renamed, so an interrupted run never leaves half of one."""
     staging = Path(tempfile.mkdtemp(prefix=".staging-", dir=entry.parent))
     manifest = {}
-    for suffix in GEN_FILES:
+    for suffix in files:
         data = Path(f"{prefix}.{suffix}").read_bytes()
         (staging / suffix).write_bytes(data)
         manifest[suffix] = hashlib.sha256(data).hexdigest()
@@ -246,8 +282,8 @@ def generate_case(case, build_dir, cache_dir, model_key):
     prefix.parent.mkdir(parents=True, exist_ok=True)
     for suffix in GEN_FILES:
         Path(f"{prefix}.{suffix}").unlink(missing_ok=True)
-    if not GENERATOR.exists():
-        return False, "generator dv/model/gen.py not found", None
+    if not case.generator.exists():
+        return False, f"generator {case.generator.relative_to(ROOT)} not found", None
 
     # A runner that finds the entry locked waits for it rather than
     # generating the same files again.
@@ -256,13 +292,13 @@ def generate_case(case, build_dir, cache_dir, model_key):
     entry = cache_dir / digest.hexdigest()
     with open(f"{entry}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        if fetch_generated(entry, prefix):
+        if fetch_generated(entry, prefix, case.files):
             return True, "", "cached"
         shutil.rmtree(entry, ignore_errors=True)
 
         start = time.time()
         try:
-            gen = subprocess.run([sys.executable, str(GENERATOR), "--case", str(case.path),
+            gen = subprocess.run([sys.executable, str(case.generator), "--case", str(case.path),
                                   "--out", str(prefix)], cwd=ROOT, capture_output=True,
                                  text=True, timeout=GEN_LIMIT)
         except subprocess.TimeoutExpired:
@@ -272,7 +308,7 @@ def generate_case(case, build_dir, cache_dir, model_key):
             lines = gen.stderr.strip().splitlines()
             message = first_failure(gen.stderr) or (lines[-1] if lines else f"exit code {gen.returncode}")
             return False, f"generator failed: {message}", None
-        store_generated(entry, prefix)
+        store_generated(entry, prefix, case.files)
     return True, "", f"{time.time() - start:.0f}s"
 
 
@@ -329,6 +365,8 @@ def select_cases(args):
             cases.append(Case(path))
         except (KeyError, TypeError, ValueError, AttributeError) as error:
             broken.append((path.stem, f"case file unreadable: {error}"))
+    if args.block:
+        cases = [case for case in cases if case.block in args.block]
     if args.build:
         cases = [case for case in cases if case.build in args.build]
     if args.case:
@@ -454,6 +492,8 @@ def main():
     parser = argparse.ArgumentParser(description="Run the top-level testbench cases.")
     parser.add_argument("--build-dir", default="build/test", help="folder for models and logs")
     parser.add_argument("--build", choices=BUILDS, action="append", help="select a build")
+    parser.add_argument("--block", choices=BLOCKS, action="append",
+                        help="select the Reed-Solomon (lcc) or telecommand BCH (bch) cases")
     parser.add_argument("--case", action="append", help="select a case by name")
     parser.add_argument("--jobs", type=int, default=default_jobs(),
                         help="tasks run in parallel, one per usable core by default")
@@ -546,7 +586,7 @@ def main():
             simulate, finish_sim)
 
     # Model, unit and coding-gain checks
-    if not args.no_checks and not args.case:
+    if not args.no_checks and not args.case and (not args.block or "lcc" in args.block):
         for position, (name, command) in enumerate(extra_checks(build_dir,
                                                                 args.build or BUILDS)):
             def finish_check(value, name=name):
