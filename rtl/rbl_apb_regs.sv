@@ -43,12 +43,13 @@ module rbl_apb_regs
   localparam int BYTE_LANES = APB_DATA_W / 8;
   localparam int FIELD_W = NS_W > ETA_W ? NS_W : ETA_W;
   localparam int IN_FLIGHT_W = 4;
-  localparam int IN_FLIGHT_MAX = SLOT_COUNT + OUT_SLOT_COUNT;
   localparam int NS_MIN = NSYM + 1;
   localparam int NS_MAX = CODE_N;
 
-  localparam int STATUS_IDLE_BIT = 0;
-  localparam int STATUS_IN_FLIGHT_LSB = 4;
+  // Stages 1 to 3 hold one word slot each, and recovery starts only into a
+  // free output slot, so a word in stage 4 is already counted there.
+  localparam int IN_FLIGHT_LIMIT = SLOT_COUNT - 1 + OUT_SLOT_COUNT;
+
   localparam int BUILD_ETA_MAX_LSB = 8;
   localparam int BUILD_FCR_LSB = 16;
   localparam int SNAPSHOT_BIT = 0;
@@ -59,168 +60,126 @@ module rbl_apb_regs
     | APB_DATA_W'(NSYM);
   localparam logic [APB_DATA_W-1:0] BUILD_FIELD_VALUE = APB_DATA_W'(FIELD_POLY);
 
-  function automatic logic [APB_ADDR_W-1:0] counter_address(input logic [APB_ADDR_W-1:0] base,
-                                                            input int index);
-    return base + APB_ADDR_W'(BYTE_LANES * index);
-  endfunction
-
   if (ETA_MAX >= (1 << ETA_W)) begin : g_bad_eta_w
     $error("ETA_MAX does not fit eta_t");
   end
-  if (IN_FLIGHT_MAX >= (1 << IN_FLIGHT_W)) begin : g_bad_in_flight_w
-    $error("words in flight do not fit the STATUS field");
-  end
 
   // ---------------------------------------------------------------------------
-  // State
+  // Register map
   // ---------------------------------------------------------------------------
-  eta_t                   eta_r;
-  eta_t                   eta_nxt;
-  ns_t                    n_s_r;
-  ns_t                    n_s_nxt;
-  logic [IN_FLIGHT_W-1:0] in_flight_r;
-  logic [IN_FLIGHT_W-1:0] in_flight_nxt;
-  logic [ APB_DATA_W-1:0] counter_r     [COUNTER_COUNT];
-  logic [ APB_DATA_W-1:0] counter_nxt   [COUNTER_COUNT];
-  logic [ APB_DATA_W-1:0] shadow_r      [COUNTER_COUNT];
-  logic [ APB_DATA_W-1:0] shadow_nxt    [COUNTER_COUNT];
-  logic [ APB_DATA_W-1:0] increment     [COUNTER_COUNT];
+  localparam int WRITE_ETA = 0;
+  localparam int WRITE_NS = 1;
+  localparam int WRITE_SNAPSHOT = 2;
+  localparam int WRITE_TARGETS = 3;
 
-  // ---------------------------------------------------------------------------
-  // Setup-phase decode
-  // ---------------------------------------------------------------------------
-  // Address, direction, data and strobes are stable from the setup phase on,
-  // so the decode and range checks are registered there. The access phase
-  // then sees only flops and the live register values.
-  localparam int READ_ETA         = 0;
-  localparam int READ_NS          = 1;
-  localparam int READ_STATUS      = 2;
-  localparam int READ_BUILD_CODE  = 3;
+  localparam int READ_ETA = 0;
+  localparam int READ_NS = 1;
+  localparam int READ_STATUS = 2;
+  localparam int READ_BUILD_CODE = 3;
   localparam int READ_BUILD_FIELD = 4;
-  localparam int READ_COUNTER     = 5;
-  localparam int READ_SHADOW      = READ_COUNTER + COUNTER_COUNT;
-  localparam int READ_SOURCES     = READ_SHADOW + COUNTER_COUNT;
+  localparam int READ_COUNTER = 5;
+  localparam int READ_SHADOW = READ_COUNTER + COUNTER_COUNT;
+  localparam int READ_SOURCES = READ_SHADOW + COUNTER_COUNT;
 
-  logic                    setup;
-  logic                    hit_eta;
-  logic                    hit_n_s;
-  logic                    hit_snapshot;
-  logic                    writable;
-  logic                    mapped;
-  logic [READ_SOURCES-1:0] read_select;
+  typedef logic [APB_ADDR_W-1:0] address_t;
+  typedef address_t read_map_t[READ_SOURCES];
 
-  assign setup        = i_psel && !i_penable;
-
-  assign hit_eta      = i_paddr == REG_ETA;
-  assign hit_n_s      = i_paddr == REG_NS;
-  assign hit_snapshot = i_paddr == REG_SNAPSHOT;
-  assign writable     = hit_eta || hit_n_s || hit_snapshot;
-
-  always_comb begin
-    read_select                   = '0;
-    read_select[READ_ETA]         = hit_eta;
-    read_select[READ_NS]          = hit_n_s;
-    read_select[READ_STATUS]      = i_paddr == REG_STATUS;
-    read_select[READ_BUILD_CODE]  = i_paddr == REG_BUILD_CODE;
-    read_select[READ_BUILD_FIELD] = i_paddr == REG_BUILD_FIELD;
+  function automatic read_map_t build_read_map();
+    read_map_t map;
+    map[READ_ETA]         = REG_ETA;
+    map[READ_NS]          = REG_NS;
+    map[READ_STATUS]      = REG_STATUS;
+    map[READ_BUILD_CODE]  = REG_BUILD_CODE;
+    map[READ_BUILD_FIELD] = REG_BUILD_FIELD;
     for (int index = 0; index < COUNTER_COUNT; index++) begin
-      read_select[READ_COUNTER+index] = i_paddr == counter_address(REG_COUNT_BASE, index);
-      read_select[READ_SHADOW+index]  = i_paddr == counter_address(REG_SHADOW_BASE, index);
+      map[READ_COUNTER+index] = REG_COUNT_BASE + address_t'(BYTE_LANES * index);
+      map[READ_SHADOW+index]  = REG_SHADOW_BASE + address_t'(BYTE_LANES * index);
     end
-    mapped = hit_snapshot || (read_select != '0);
-  end
+    return map;
+  endfunction
+
+  localparam read_map_t READ_MAP = build_read_map();
+  localparam address_t WRITE_MAP[WRITE_TARGETS] = '{
+    WRITE_ETA: REG_ETA,
+    WRITE_NS: REG_NS,
+    WRITE_SNAPSHOT: REG_SNAPSHOT
+  };
+
+  eta_t                     eta_r;
+  eta_t                     eta_nxt;
+  ns_t                      n_s_r;
+  ns_t                      n_s_nxt;
+  logic [WRITE_TARGETS-1:0] write_select;
 
   // The range checks look at the whole merged word, so a set bit above the
   // field is refused like any other value out of range.
-  logic [APB_DATA_W-1:0] merge_base;
-  logic [APB_DATA_W-1:0] merged;
-  logic                  range_error;
-  logic                  write_error;
+  logic [   APB_DATA_W-1:0] merge_base;
+  logic [   APB_DATA_W-1:0] merged;
+  logic                     range_error;
 
   always_comb begin
     merge_base = '0;
-    if (hit_eta) merge_base = APB_DATA_W'(eta_r);
-    if (hit_n_s) merge_base = APB_DATA_W'(n_s_r);
-
-    for (int lane = 0; lane < BYTE_LANES; lane++) begin
-      merged[lane*8+:8] = i_pstrb[lane] ? i_pwdata[lane*8+:8] : merge_base[lane*8+:8];
-    end
+    if (write_select[WRITE_ETA]) merge_base = APB_DATA_W'(eta_r);
+    if (write_select[WRITE_NS]) merge_base = APB_DATA_W'(n_s_r);
   end
 
-  assign range_error = (hit_eta && merged > APB_DATA_W'(ETA_MAX))
-                    || (hit_n_s && (merged < APB_DATA_W'(NS_MIN) || merged > APB_DATA_W'(NS_MAX)));
-  assign write_error = !writable || range_error;
+  assign range_error = (write_select[WRITE_ETA] && merged > APB_DATA_W'(ETA_MAX))
+                    || (write_select[WRITE_NS]
+                        && (merged < APB_DATA_W'(NS_MIN) || merged > APB_DATA_W'(NS_MAX)));
 
   // ---------------------------------------------------------------------------
-  // Setup-phase registers
+  // Bus phases
   // ---------------------------------------------------------------------------
-  logic                    setup_r;
-  logic [READ_SOURCES-1:0] read_select_r;
-  logic                    error_r;
-  logic                    write_eta_r;
-  logic                    write_n_s_r;
-  logic                    snapshot_r;
-  logic [     FIELD_W-1:0] merged_r;
+  logic [   APB_DATA_W-1:0] read_source[READ_SOURCES];
+  logic [WRITE_TARGETS-1:0] write;
+  logic [      FIELD_W-1:0] write_data;
 
-  logic                    setup_error;
-  logic                    setup_write_ok;
-
-  assign setup_error    = i_pwrite ? write_error : !mapped;
-  assign setup_write_ok = i_pwrite && !write_error;
-
-  // datapath, loaded in every setup phase before the access uses it
-  always_ff @(posedge i_clk) begin
-    if (setup) merged_r <= FIELD_W'(merged);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Access phase
-  // ---------------------------------------------------------------------------
-  // An access phase without a setup phase in the cycle before is a master
-  // error. It changes nothing, reads zero and completes with an error.
-  logic                  access;
-  logic                  snapshot;
-  logic [APB_DATA_W-1:0] status_value;
-  logic [APB_DATA_W-1:0] read_source [READ_SOURCES];
-  logic [APB_DATA_W-1:0] read_data;
-
-  assign access   = i_rst_n && i_psel && i_penable && setup_r;
-  assign snapshot = access && snapshot_r;
-
-  always_comb begin
-    status_value                                    = '0;
-    status_value[STATUS_IDLE_BIT]                   = in_flight_r == '0;
-    status_value[STATUS_IN_FLIGHT_LSB+:IN_FLIGHT_W] = in_flight_r;
-  end
-
-  // Unselected sources are masked to zero, so the read mux is a flat AND-OR.
-  always_comb begin
-    read_source[READ_ETA]         = APB_DATA_W'(eta_r);
-    read_source[READ_NS]          = APB_DATA_W'(n_s_r);
-    read_source[READ_STATUS]      = status_value;
-    read_source[READ_BUILD_CODE]  = BUILD_CODE_VALUE;
-    read_source[READ_BUILD_FIELD] = BUILD_FIELD_VALUE;
-    for (int index = 0; index < COUNTER_COUNT; index++) begin
-      read_source[READ_COUNTER+index] = counter_r[index];
-      read_source[READ_SHADOW+index]  = shadow_r[index];
-    end
-
-    read_data = '0;
-    for (int source = 0; source < READ_SOURCES; source++) begin
-      read_data = read_data | (read_source[source] & {APB_DATA_W{read_select_r[source]}});
-    end
-  end
+  rbl_apb_slave #(
+    .ADDR_W       (APB_ADDR_W),
+    .DATA_W       (APB_DATA_W),
+    .READ_COUNT   (READ_SOURCES),
+    .WRITE_COUNT  (WRITE_TARGETS),
+    .WRITE_W      (FIELD_W),
+    .READ_ADDRESS (READ_MAP),
+    .WRITE_ADDRESS(WRITE_MAP)
+  ) u_apb_slave (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_psel        (i_psel),
+    .i_penable     (i_penable),
+    .i_pwrite      (i_pwrite),
+    .i_paddr       (i_paddr),
+    .i_pwdata      (i_pwdata),
+    .i_pstrb       (i_pstrb),
+    .i_pprot       (i_pprot),
+    .o_prdata      (o_prdata),
+    .o_pready      (o_pready),
+    .o_pslverr     (o_pslverr),
+    .o_write_select(write_select),
+    .i_write_base  (merge_base),
+    .o_write_merged(merged),
+    .i_range_error (range_error),
+    .i_read_data   (read_source),
+    .o_write       (write),
+    .o_write_data  (write_data)
+  );
 
   always_comb begin
     eta_nxt = eta_r;
     n_s_nxt = n_s_r;
-    if (access && write_eta_r) eta_nxt = eta_t'(merged_r);
-    if (access && write_n_s_r) n_s_nxt = ns_t'(merged_r);
+    if (write[WRITE_ETA]) eta_nxt = eta_t'(write_data);
+    if (write[WRITE_NS]) n_s_nxt = ns_t'(write_data);
   end
 
   // ---------------------------------------------------------------------------
   // Counters, shadows and words in flight
   // ---------------------------------------------------------------------------
+  logic [APB_DATA_W-1:0] increment    [COUNTER_COUNT];
+  logic [APB_DATA_W-1:0] counter      [COUNTER_COUNT];
+  logic [APB_DATA_W-1:0] shadow       [COUNTER_COUNT];
+  logic                  snapshot;
+  logic [APB_DATA_W-1:0] status_value;
+
   always_comb begin
     increment[CNT_FRAMES_IN]  = APB_DATA_W'(i_frame_in);
     increment[CNT_FRAMES_OUT] = APB_DATA_W'(i_word_out);
@@ -230,19 +189,38 @@ module rbl_apb_regs
     increment[CNT_LEN_ERRORS] = APB_DATA_W'(i_word_out && i_word_len_err);
   end
 
-  // A snapshot copies the registered counters, so an increment in the same
-  // cycle lands in the live counter only.
-  always_comb begin
-    for (int index = 0; index < COUNTER_COUNT; index++) begin
-      counter_nxt[index] = counter_r[index] + increment[index];
-      shadow_nxt[index]  = snapshot ? counter_r[index] : shadow_r[index];
-    end
-  end
+  assign snapshot = write[WRITE_SNAPSHOT] && write_data[SNAPSHOT_BIT];
 
+  rbl_counter_bank #(
+    .COUNT          (COUNTER_COUNT),
+    .WIDTH          (APB_DATA_W),
+    .IN_FLIGHT_W    (IN_FLIGHT_W),
+    .IN_FLIGHT_LIMIT(IN_FLIGHT_LIMIT)
+  ) u_counter_bank (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_increment(increment),
+    .i_snapshot (snapshot),
+    .o_counter  (counter),
+    .o_shadow   (shadow),
+    .i_enter    (i_word_start),
+    .i_leave    (i_word_out),
+    .o_status   (status_value)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read sources
+  // ---------------------------------------------------------------------------
   always_comb begin
-    in_flight_nxt = in_flight_r;
-    if (i_word_start && !i_word_out) in_flight_nxt = in_flight_r + 1'b1;
-    if (!i_word_start && i_word_out) in_flight_nxt = in_flight_r - 1'b1;
+    read_source[READ_ETA]         = APB_DATA_W'(eta_r);
+    read_source[READ_NS]          = APB_DATA_W'(n_s_r);
+    read_source[READ_STATUS]      = status_value;
+    read_source[READ_BUILD_CODE]  = BUILD_CODE_VALUE;
+    read_source[READ_BUILD_FIELD] = BUILD_FIELD_VALUE;
+    for (int index = 0; index < COUNTER_COUNT; index++) begin
+      read_source[READ_COUNTER+index] = counter[index];
+      read_source[READ_SHADOW+index]  = shadow[index];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -250,122 +228,59 @@ module rbl_apb_regs
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      eta_r         <= eta_t'(ETA_MAX);
-      n_s_r         <= ns_t'(NS_MAX);
-      in_flight_r   <= '0;
-      for (int index = 0; index < COUNTER_COUNT; index++) begin
-        counter_r[index] <= '0;
-        shadow_r[index]  <= '0;
-      end
-      setup_r       <= 1'b0;
-      read_select_r <= '0;
-      error_r       <= 1'b0;
-      write_eta_r   <= 1'b0;
-      write_n_s_r   <= 1'b0;
-      snapshot_r    <= 1'b0;
+      eta_r <= eta_t'(ETA_MAX);
+      n_s_r <= ns_t'(NS_MAX);
     end else begin
-      eta_r         <= eta_nxt;
-      n_s_r         <= n_s_nxt;
-      in_flight_r   <= in_flight_nxt;
-      counter_r     <= counter_nxt;
-      shadow_r      <= shadow_nxt;
-      setup_r       <= setup;
-      if (setup) begin
-        read_select_r <= i_pwrite ? '0 : read_select;
-        error_r       <= setup_error;
-        write_eta_r   <= setup_write_ok && hit_eta;
-        write_n_s_r   <= setup_write_ok && hit_n_s;
-        snapshot_r    <= setup_write_ok && hit_snapshot && merged[SNAPSHOT_BIT];
-      end
+      eta_r <= eta_nxt;
+      n_s_r <= n_s_nxt;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Outputs
-  // ---------------------------------------------------------------------------
-  assign o_pready  = i_rst_n;
-  assign o_prdata  = access ? read_data : '0;
-  assign o_pslverr = (access && error_r) || (i_rst_n && i_psel && i_penable && !setup_r);
   assign o_cfg_eta = eta_r;
   assign o_cfg_n_s = n_s_r;
-
-  // protection is not checked
-  logic unused_pprot;
-  assign unused_pprot = ^i_pprot;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Stages 1 to 3 hold one word slot each, and recovery starts only into a
-  // free output slot, so a word in stage 4 is already counted there.
-  localparam int IN_FLIGHT_LIMIT = SLOT_COUNT - 1 + OUT_SLOT_COUNT;
-
   // packed copies for $past and $stable
   logic [COUNTER_COUNT-1:0][APB_DATA_W-1:0] counter_values;
   logic [COUNTER_COUNT-1:0][APB_DATA_W-1:0] shadow_values;
-  logic [     APB_ADDR_W:0]                 request;
-  logic [   APB_DATA_W+3:0]                 request_data;
   logic                                     setup_seen_r;
-  logic                                     bus_access;
   logic                                     bus_snapshot;
 
   always_comb begin
     for (int index = 0; index < COUNTER_COUNT; index++) begin
-      counter_values[index] = counter_r[index];
-      shadow_values[index]  = shadow_r[index];
+      counter_values[index] = counter[index];
+      shadow_values[index]  = shadow[index];
     end
   end
-
-  assign request      = {i_pwrite, i_paddr};
-  assign request_data = i_pwrite ? {i_pstrb, i_pwdata} : '0;
 
   // bus phases seen at the ports
   always_ff @(posedge i_clk) begin
     setup_seen_r <= i_rst_n && i_psel && !i_penable;
   end
 
-  assign bus_access   = i_psel && i_penable && setup_seen_r;
-  assign bus_snapshot = bus_access && i_pwrite && i_paddr == REG_SNAPSHOT && i_pstrb[0]
-                     && i_pwdata[SNAPSHOT_BIT];
+  assign bus_snapshot = i_psel && i_penable && setup_seen_r && i_pwrite && i_paddr == REG_SNAPSHOT
+                     && i_pstrb[0] && i_pwdata[SNAPSHOT_BIT];
 
   default disable iff (!i_rst_n);
   default clocking @(posedge i_clk);
   endclocking
 
-  // bus
-  a_setup_then_access :
-  assert property (i_psel && !i_penable |=> i_psel && i_penable);
-
-  a_access_stable :
-  assert property (i_psel && !i_penable |=> $stable(request) && $stable(request_data));
-
-  c_access_without_setup :
-  cover property (i_psel && i_penable && !setup_seen_r);
-
-  a_read_select_onehot :
-  assert property ($onehot0(read_select_r));
-
-  // registers and words in flight
+  // registers
   a_eta_range :
   assert property (eta_r <= eta_t'(ETA_MAX));
 
   a_n_s_range :
   assert property (n_s_r >= ns_t'(NS_MIN));
 
-  a_in_flight_bound :
-  assert property (in_flight_r <= IN_FLIGHT_W'(IN_FLIGHT_LIMIT));
-
-  a_no_word_out_when_empty :
-  assert property (i_word_out && !i_word_start |-> in_flight_r != '0);
-
   a_status_one_verdict :
   assert property (i_word_out |-> i_word_success != i_word_fallback);
 
   // counters and shadows
   a_verdict_total :
-  assert property (counter_r[CNT_FRAMES_OUT]
-                   == counter_r[CNT_SUCCESSES] + counter_r[CNT_FALLBACKS]);
+  assert property (counter[CNT_FRAMES_OUT] == counter[CNT_SUCCESSES] + counter[CNT_FALLBACKS]);
 
   a_shadow_copy :
   assert property (bus_snapshot |=> shadow_values == $past(counter_values));

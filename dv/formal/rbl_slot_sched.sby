@@ -2,7 +2,8 @@
 # rbl_slot_sched.sby : slot scheduler ordering, ownership and progress
 # =============================================================================
 #
-# Both tasks are unbounded proofs by property-directed reachability.
+# Both tasks are unbounded proofs by property-directed reachability at
+# STAGE_COUNT 4 and SLOT_COUNT 4, the configuration of both decoders.
 #
 # safety    Ordering, exclusive ownership and no word lost or duplicated,
 #           with the unit latencies left free.
@@ -24,12 +25,10 @@ mode prove
 abc pdr
 
 [script]
-safety:   read_slang -D SYNTHESIS --top rbl_slot_sched_formal rbl_gf_pkg.sv rbl_types_pkg.sv rbl_slot_sched.sv rbl_slot_sched_formal.sv
-progress: read_slang -D SYNTHESIS --top rbl_slot_sched_formal -G STAGE_LIMIT=4 -G FREE_GAP=3 -G WORD_LIMIT=28 rbl_gf_pkg.sv rbl_types_pkg.sv rbl_slot_sched.sv rbl_slot_sched_formal.sv
+safety:   read_slang -D SYNTHESIS --top rbl_slot_sched_formal -G STAGE_COUNT=4 -G SLOT_COUNT=4 rbl_slot_sched.sv rbl_slot_sched_formal.sv
+progress: read_slang -D SYNTHESIS --top rbl_slot_sched_formal -G STAGE_COUNT=4 -G SLOT_COUNT=4 -G STAGE_LIMIT=4 -G FREE_GAP=3 -G WORD_LIMIT=28 rbl_slot_sched.sv rbl_slot_sched_formal.sv
 prep -top rbl_slot_sched_formal
 
 [files]
-../../rtl/rbl_gf_pkg.sv
-../../rtl/rbl_types_pkg.sv
 ../../rtl/rbl_slot_sched.sv
 rbl_slot_sched_formal.sv

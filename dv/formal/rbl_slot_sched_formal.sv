@@ -2,60 +2,53 @@
 // rbl_slot_sched_formal.sv : proof harness of the slot scheduler
 // =============================================================================
 
-module rbl_slot_sched_formal
-  import rbl_types_pkg::*;
-#(
+module rbl_slot_sched_formal #(
+  parameter int STAGE_COUNT = 4,
+  parameter int SLOT_COUNT  = 4,
   parameter int STAGE_LIMIT = 0,
   parameter int FREE_GAP    = 0,
   parameter int WORD_LIMIT  = 0
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
-  input logic i_ingest_start,
-  input logic i_ingest_done,
-  input logic i_reenc_done,
-  input logic i_select_done,
-  input logic i_recover_done,
-  input logic i_out_slot_free
+  input logic                   i_clk,
+  input logic                   i_rst_n,
+  input logic                   i_ingest_start,
+  input logic [STAGE_COUNT-1:0] i_done,
+  input logic                   i_out_slot_free
 );
 
   // ---------------------------------------------------------------------------
   // Scheduler under proof
   // ---------------------------------------------------------------------------
-  logic  ingest_allow;
-  slot_t ingest_slot;
-  logic  reenc_start;
-  slot_t reenc_slot;
-  logic  interp_start;
-  slot_t interp_slot;
-  logic  recover_start;
-  slot_t recover_slot;
+  localparam int SLOT_W = $clog2(SLOT_COUNT);
 
-  rbl_slot_sched u_slot_sched (
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  logic                   ingest_allow;
+  logic [STAGE_COUNT-1:1] stage_start;
+  slot_t                  start_slot   [STAGE_COUNT];
+
+  rbl_slot_sched #(
+    .STAGE_COUNT(STAGE_COUNT),
+    .SLOT_COUNT (SLOT_COUNT)
+  ) u_slot_sched (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .o_ingest_allow (ingest_allow),
-    .o_ingest_slot  (ingest_slot),
     .i_ingest_start (i_ingest_start),
-    .i_ingest_done  (i_ingest_done),
-    .o_reenc_start  (reenc_start),
-    .o_reenc_slot   (reenc_slot),
-    .i_reenc_done   (i_reenc_done),
-    .o_interp_start (interp_start),
-    .o_interp_slot  (interp_slot),
-    .i_select_done  (i_select_done),
-    .o_recover_start(recover_start),
-    .o_recover_slot (recover_slot),
-    .i_recover_done (i_recover_done),
+    .o_start        (stage_start),
+    .i_done         (i_done),
+    .o_slot         (start_slot),
     .i_out_slot_free(i_out_slot_free)
   );
 
   // ---------------------------------------------------------------------------
   // Reference model of the stages
   // ---------------------------------------------------------------------------
-  localparam int STAGE_COUNT = 4;
+  // Sequence numbers carry one bit more than a slot index, so a full set of
+  // slots stays apart from an empty one.
   localparam int LAST_STAGE = STAGE_COUNT - 1;
-  localparam int SEQ_W = 3;
+  localparam int SEQ_W = SLOT_W + 1;
+  localparam int HOLD_W = $clog2(STAGE_COUNT + 1);
   localparam int AGE_W = 8;
 
   localparam logic [1:0] PHASE_IDLE = 2'd0;
@@ -67,7 +60,6 @@ module rbl_slot_sched_formal
 
   logic  [STAGE_COUNT-1:0] start;
   logic  [STAGE_COUNT-1:0] done;
-  slot_t                   start_slot     [STAGE_COUNT];
 
   logic  [            1:0] phase_r        [STAGE_COUNT];
   slot_t                   owner_r        [STAGE_COUNT];
@@ -80,11 +72,10 @@ module rbl_slot_sched_formal
   logic  [      AGE_W-1:0] free_low_r;
 
   logic  [      SEQ_W-1:0] in_flight;
-  logic  [      SEQ_W-1:0] stages_holding;
+  logic  [     HOLD_W-1:0] stages_holding;
 
-  assign start      = {recover_start, interp_start, reenc_start, i_ingest_start};
-  assign done       = {i_recover_done, i_select_done, i_reenc_done, i_ingest_done};
-  assign start_slot = '{ingest_slot, reenc_slot, interp_slot, recover_slot};
+  assign start      = {stage_start, i_ingest_start};
+  assign done       = i_done;
 
   assign check      = !init_r;
   assign in_flight  = seq_in_r - seq_out_r;
@@ -92,7 +83,7 @@ module rbl_slot_sched_formal
   always_comb begin
     stages_holding = '0;
     for (int stage = 0; stage < STAGE_COUNT; stage++) begin
-      stages_holding = stages_holding + SEQ_W'(phase_r[stage] != PHASE_IDLE);
+      stages_holding = stages_holding + HOLD_W'(phase_r[stage] != PHASE_IDLE);
     end
   end
 
@@ -144,7 +135,7 @@ module rbl_slot_sched_formal
         seq_in_r    <= seq_in_r + 1'b1;
         next_slot_r <= next_slot_r + 1'b1;
       end
-      if (i_recover_done) seq_out_r <= seq_out_r + 1'b1;
+      if (done[LAST_STAGE]) seq_out_r <= seq_out_r + 1'b1;
       free_low_r <= i_out_slot_free ? '0 : free_low_r + 1'b1;
     end
   end
@@ -175,14 +166,12 @@ module rbl_slot_sched_formal
     if (check) begin
       // admission
       assert (ingest_allow == (phase_r[0] == PHASE_IDLE && in_flight < SEQ_W'(SLOT_COUNT)));
-      assert (phase_r[0] != PHASE_IDLE || ingest_slot == next_slot_r);
+      assert (phase_r[0] != PHASE_IDLE || start_slot[0] == next_slot_r);
 
       // hand-off only from a held word into an idle stage, on its slot
-      assert (reenc_start == (phase_r[0] == PHASE_HELD && phase_r[1] == PHASE_IDLE));
-      assert (interp_start == (phase_r[1] == PHASE_HELD && phase_r[2] == PHASE_IDLE));
-      assert (recover_start == (phase_r[2] == PHASE_HELD && phase_r[3] == PHASE_IDLE
-                                && i_out_slot_free));
       for (int stage = 1; stage < STAGE_COUNT; stage++) begin
+        assert (start[stage] == (phase_r[stage-1] == PHASE_HELD && phase_r[stage] == PHASE_IDLE
+                                 && (stage < LAST_STAGE || i_out_slot_free)));
         assert (!start[stage] || start_slot[stage] == owner_r[stage-1]);
       end
 
@@ -193,13 +182,13 @@ module rbl_slot_sched_formal
           assert (phase_r[stage] == PHASE_IDLE || phase_r[other] == PHASE_IDLE
                   || owner_r[stage] != owner_r[other]);
         end
-        assert (!i_ingest_start || phase_r[stage] == PHASE_IDLE || owner_r[stage] != ingest_slot);
+        assert (!i_ingest_start || phase_r[stage] == PHASE_IDLE || owner_r[stage] != start_slot[0]);
       end
 
       // nothing lost or duplicated
-      assert (in_flight == stages_holding);
+      assert (int'(in_flight) == int'(stages_holding));
       assert (in_flight <= SEQ_W'(SLOT_COUNT));
-      assert (!i_recover_done || sequence_r[LAST_STAGE] == seq_out_r);
+      assert (!done[LAST_STAGE] || sequence_r[LAST_STAGE] == seq_out_r);
       for (int stage = 1; stage < STAGE_COUNT; stage++) begin
         assert (phase_r[stage] == PHASE_IDLE || phase_r[stage-1] == PHASE_IDLE
                 || sequence_r[stage-1] == sequence_r[stage] + 1'b1);
