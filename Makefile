@@ -28,6 +28,11 @@ lint:
 	  echo "lint slang rbl_lcc_$$b"; \
 	  slang -q --std=latest -Werror -F rtl/rbl_lcc_$$b.f --top rbl_lcc_$$b || exit 1; \
 	done
+	@echo "lint verilator rbl_bch_top"; \
+	verilator --lint-only --quiet -Wall rtl/verilator_waivers.vlt -F rtl/rbl_bch.f \
+	  --top-module rbl_bch_top
+	@echo "lint slang rbl_bch_top"; \
+	slang -q --std=latest -Werror -F rtl/rbl_bch.f --top rbl_bch_top
 
 # -----------------------------------------------------------------------------
 # Elaboration checks
@@ -40,6 +45,9 @@ elab:
 	    -p "read_slang -D SYNTHESIS -F rtl/rbl_lcc_$$b.f --top rbl_lcc_$$b; script syn/elab.ys" \
 	    || exit 1; \
 	done
+	@echo "elab yosys rbl_bch_top"; \
+	yosys -q -l $(BUILD_DIR)/elab/rbl_bch_top.log \
+	  -p "read_slang -D SYNTHESIS -F rtl/rbl_bch.f --top rbl_bch_top; script syn/elab.ys"
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -118,7 +126,7 @@ PNR_DIR   ?= $(abspath $(BUILD_DIR))/pnr
 PNR_UNITS ?= interp recover reencoder ingest outcheck select word_buf ctrl
 PNR_RUNS   = $(foreach b,$(BUILDS),$(foreach u,$(PNR_UNITS),pnr-$(u)-$(b)))
 
-.PHONY: $(PNR_RUNS)
+.PHONY: $(PNR_RUNS) pnr-bch
 
 pnr: $(PNR_RUNS)
 
@@ -129,6 +137,14 @@ $(PNR_RUNS): pnr-%:
 	  RBL_BUILD=$$build RBL_UNIT=$$unit WORK_HOME=$(PNR_DIR)/$* NUM_CORES=$(NUM_CORES) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1; status=$$?; \
 	$(PYTHON) syn/pnr_report.py $$unit $$build $(PNR_DIR)/$* && exit $$status
+
+# The BCH decoder is laid out whole
+pnr-bch:
+	@mkdir -p $(PNR_DIR)/bch && \
+	$(MAKE) -C $(PNR_DIR)/bch -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  RBL_UNIT=bch RBL_BUILD=top WORK_HOME=$(PNR_DIR)/bch NUM_CORES=$(NUM_CORES) \
+	  > $(PNR_DIR)/bch/flow.log 2>&1; status=$$?; \
+	$(PYTHON) syn/pnr_report.py bch top $(PNR_DIR)/bch && exit $$status
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation of the synthesized RS(255,239) netlist (outside CI)
