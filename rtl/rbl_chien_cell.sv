@@ -5,25 +5,28 @@
 module rbl_chien_cell
   import rbl_gf_pkg::*;
 #(
+  parameter int       WIDTH      = GF_W,
   parameter gf_poly_t FIELD_POLY = 9'h11D,
   parameter gf_t      MULT       = 8'h02
 ) (
-  input  logic i_clk,
-  input  logic i_load,
-  input  gf_t  i_coef,
-  input  logic i_advance,
-  output gf_t  o_term
+  input  logic             i_clk,
+  input  logic             i_load,
+  input  logic [WIDTH-1:0] i_coef,
+  input  logic             i_advance,
+  output logic [WIDTH-1:0] o_term
 );
 
-  gf_t term_r;
-  gf_t term_nxt;
+  typedef logic [WIDTH-1:0] term_t;
+
+  term_t term_r;
+  term_t term_nxt;
 
   always_comb begin
     term_nxt = term_r;
     if (i_load) begin
       term_nxt = i_coef;
     end else if (i_advance) begin
-      term_nxt = gf_mul(term_r, MULT, FIELD_POLY);
+      term_nxt = term_t'(gfw_mul(gf_t'(term_r), MULT, FIELD_POLY, WIDTH));
     end
   end
 
