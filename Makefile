@@ -13,7 +13,7 @@ CCACHE            := $(shell command -v ccache)
 export OBJCACHE   ?= $(CCACHE)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: all lint elab test coverage formal gain sweep scale mutants synth synth-bch pnr gls clean
+.PHONY: all lint elab test coverage formal gain sweep scale mutants synth synth-bch pnr gls gls-bch clean
 
 all: lint elab test
 
@@ -153,6 +153,14 @@ GLS_NETLIST ?= $(SYNTH_DIR)/255_239/results/ihp-sg13g2/rbl_lcc_255_239/base/1_2_
 
 gls:
 	PYTHON=$(PYTHON) dv/gls/run.sh $(GLS_NETLIST) $(abspath $(BUILD_DIR))/gls
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation of the synthesized BCH netlist (outside CI)
+# -----------------------------------------------------------------------------
+GLS_BCH_NETLIST ?= $(BCH_SYNTH_DIR)/results/ihp-sg13g2/rbl_bch_top/base/1_2_yosys.v
+
+gls-bch:
+	PYTHON=$(PYTHON) dv/gls/run_bch.sh $(GLS_BCH_NETLIST) $(abspath $(BUILD_DIR))/gls_bch
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_bch.sh : gate-level simulation of the BCH decoder netlist
+# =============================================================================
+
+set -uo pipefail
+
+fail() {
+  echo "gls-bch: $*" >&2
+  echo "gls-bch: FAILED" >&2
+  exit 1
+}
+
+[ $# -eq 2 ] || fail "usage: run_bch.sh <netlist> <output folder>"
+netlist=$(realpath -m "$1")
+out=$(realpath -m "$2")
+root=$(cd "$(dirname "$0")/../.." && pwd)
+case_name=bch_gls
+python=${PYTHON:-python3}
+
+# -----------------------------------------------------------------------------
+# Tools, cell models and netlist
+# -----------------------------------------------------------------------------
+for tool in iverilog vvp "$python"; do
+  command -v "$tool" > /dev/null || fail "$tool not found"
+done
+[ -n "${PDK_ROOT:-}" ] || fail "PDK_ROOT is not set"
+cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+[ -f "$cells/sg13g2_stdcell.v" ] && [ -f "$cells/sg13g2_udp.v" ] \
+  || fail "standard-cell models not found in $cells"
+
+# The netlist must be newer than every RTL file it was built from
+[ -f "$netlist" ] || fail "no netlist at $netlist, run make synth-bch first"
+while read -r source; do
+  [ -f "$root/rtl/$source" ] || fail "RTL file rtl/$source not found"
+  [ "$root/rtl/$source" -nt "$netlist" ] \
+    && fail "netlist $netlist is older than rtl/$source, run make synth-bch again"
+done < <(sed -e 's|//.*||' -e '/^[-+]/d' -e '/^[[:space:]]*$/d' "$root/rtl/rbl_bch.f")
+
+# -----------------------------------------------------------------------------
+# Model files, compile and run
+# -----------------------------------------------------------------------------
+mkdir -p "$out" || fail "cannot create $out"
+"$python" "$root/dv/model/bch_gen.py" --case "$root/dv/tests/cases/$case_name.json" \
+  --out "$out/$case_name" || fail "the model did not write the files of $case_name"
+
+# Each edge-sensitive ifnone path of the cell models prints a warning that
+# -gno-specify makes moot, so those lines stay in the log only.
+cd "$root/dv/gls" || fail "dv/gls not found"
+iverilog -g2012 -gno-specify -s rbl_bch_gls_tb -o "$out/rbl_bch_gls.vvp" -f rbl_bch_gls.f \
+  "$netlist" "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" > "$out/compile.log" 2>&1
+status=$?
+grep -v "sorry: ifnone with an edge-sensitive path" "$out/compile.log"
+[ $status -eq 0 ] || fail "iverilog failed, see $out/compile.log"
+
+SECONDS=0
+vvp -n "$out/rbl_bch_gls.vvp" +stim="$out/$case_name.stim" +exp="$out/$case_name.exp" +seed=1 \
+  ${GLS_ARGS:-} 2>&1 | tee "$out/sim.log"
+status=${PIPESTATUS[0]}
+echo "gls-bch: simulation wall time $SECONDS s"
+
+[ $status -eq 0 ] || fail "vvp exit code $status"
+grep -q "^TEST PASSED" "$out/sim.log" || fail "no TEST PASSED line in $out/sim.log"
+echo "gls-bch: PASSED"
