@@ -232,11 +232,17 @@ def sweep(build, frames_per_point=SWEEP_FRAMES, low=4.0, high=8.0, step=0.25):
         if fer < SWEEP_TARGET_FER / 4:
             break
 
+    return crossing(points)
+
+
+def crossing(points, target=SWEEP_TARGET_FER):
+    """SNR where the rate falls through target, log-linear between points,
+    rounded to 0.05 dB."""
     for (snr_a, fer_a), (snr_b, fer_b) in zip(points, points[1:]):
-        if fer_a >= SWEEP_TARGET_FER > fer_b:
+        if fer_a >= target > fer_b:
             if fer_b == 0:
                 return snr_b
-            fraction = (np.log(fer_a) - np.log(SWEEP_TARGET_FER)) / (np.log(fer_a) - np.log(fer_b))
+            fraction = (np.log(fer_a) - np.log(target)) / (np.log(fer_a) - np.log(fer_b))
             return round(float(snr_a + fraction * (snr_b - snr_a)) * 20) / 20
     return None
 

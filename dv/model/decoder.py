@@ -289,6 +289,7 @@ def _unified(gf, q1, q0, weights, a, beta_new):
     evaluations[rows, b] = e_b
     evaluations[rows, o] = e_o
     _forward(gf, q1, q0, weights, a, evaluations)
+    return b_values, evaluations
 
 
 def _check_vanish(gf, q1, q0, x, y, what):

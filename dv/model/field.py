@@ -1,44 +1,48 @@
 # =============================================================================
-# field.py : GF(2^8) tables and vectorized arithmetic
+# field.py : GF(2^m) tables and vectorized arithmetic
 # =============================================================================
 
 import numpy as np
 
+# Order of GF(2^8), the field of the Reed-Solomon builds
 ORDER = 255
-
-# Index of zero in the log table. Any sum of two logs that involves it lands
-# at or above ZERO_LOG, where the antilog table holds zeros, so products need
-# no masking.
-ZERO_LOG   = 511
-EXP_LENGTH = 2048
 
 
 class Field:
     def __init__(self, field_poly=0x11D):
-        if not 0x100 <= field_poly < 0x200:
-            raise ValueError(f"field polynomial {field_poly:#x} is not of degree 8")
+        width = field_poly.bit_length() - 1
+        if width < 2:
+            raise ValueError(f"field polynomial {field_poly:#x} is of degree below 2")
+        order = (1 << width) - 1
         self.poly = field_poly
+        self.width = width
+        self.order = order
+        self.size = order + 1
 
-        exp = np.zeros(EXP_LENGTH, dtype=np.int64)
-        log = np.full(256, ZERO_LOG, dtype=np.int64)
+        # Index of zero in the log table. Any sum of two logs that involves it
+        # lands at or above zero_log, where the antilog table holds zeros, so
+        # products need no masking.
+        zero_log = 2 * order + 1
+        exp = np.zeros(8 * self.size, dtype=np.int64)
+        log = np.full(self.size, zero_log, dtype=np.int64)
         value = 1
-        for power in range(ORDER):
+        for power in range(order):
             if power > 0 and value == 1:
                 raise ValueError(f"field polynomial {field_poly:#x} is not primitive")
             exp[power] = value
             log[value] = power
             value <<= 1
-            if value & 0x100:
+            if value & self.size:
                 value ^= field_poly
-        if value != 1 or np.count_nonzero(log == ZERO_LOG) != 1:
+        if value != 1 or np.count_nonzero(log == zero_log) != 1:
             raise ValueError(f"field polynomial {field_poly:#x} is not primitive")
-        exp[ORDER:2 * ORDER] = exp[:ORDER]
-        exp[2 * ORDER:ZERO_LOG] = exp[:ZERO_LOG - 2 * ORDER]
+        exp[order:2 * order] = exp[:order]
+        exp[2 * order:zero_log] = exp[:zero_log - 2 * order]
 
         self.exp = exp
         self.log = log
-        self.inv_table = np.zeros(256, dtype=np.int64)
-        self.inv_table[1:] = exp[(ORDER - log[1:]) % ORDER]
+        self.inv_table = np.zeros(self.size, dtype=np.int64)
+        self.inv_table[1:] = exp[(order - log[1:]) % order]
 
     # -------------------------------------------------------------------------
     # Element arithmetic
@@ -59,10 +63,10 @@ class Field:
         return self.inv_table[a]
 
     def alpha_pow(self, exponent):
-        return self.exp[np.mod(exponent, ORDER)]
+        return self.exp[np.mod(exponent, self.order)]
 
     def mul_alpha_pow(self, a, exponent):
-        return self.exp[self.log[a] + np.mod(exponent, ORDER)]
+        return self.exp[self.log[a] + np.mod(exponent, self.order)]
 
     # -------------------------------------------------------------------------
     # Polynomials, coefficients low degree first along the last axis
@@ -144,20 +148,21 @@ def galois_field(field_poly=0x11D):
     """The same field from galois, for cross-checks only."""
     import galois
 
-    return galois.GF(2**8, irreducible_poly=field_poly, primitive_element=2, verify=True)
+    width = field_poly.bit_length() - 1
+    return galois.GF(2**width, irreducible_poly=field_poly, primitive_element=2, verify=True)
 
 
 def check_against_galois(field, gf=None):
     gf = gf if gf is not None else galois_field(field.poly)
-    values = np.arange(256)
+    values = np.arange(field.size)
     grid_a, grid_b = np.meshgrid(values, values, indexing="ij")
     ours = field.mul(grid_a, grid_b)
     theirs = np.asarray(gf(grid_a) * gf(grid_b), dtype=np.int64)
     if not np.array_equal(ours, theirs):
         raise AssertionError("multiplication table differs from galois")
-    nonzero = np.arange(1, 256)
+    nonzero = np.arange(1, field.size)
     if not np.array_equal(field.inv(nonzero), np.asarray(gf(nonzero) ** -1, dtype=np.int64)):
         raise AssertionError("inverse table differs from galois")
-    powers = np.asarray(gf(2) ** np.arange(ORDER), dtype=np.int64)
-    if not np.array_equal(field.exp[:ORDER], powers):
+    powers = np.asarray(gf(2) ** np.arange(field.order), dtype=np.int64)
+    if not np.array_equal(field.exp[:field.order], powers):
         raise AssertionError("antilog table differs from galois")

@@ -248,16 +248,18 @@ def main(argv=None):
         print(f"gen: {args.case}: {error}", file=sys.stderr)
         return 1
 
-    directory = os.path.dirname(args.out)
+    write_outputs(args.out, {".stim": stim, ".exp": expected, ".cor": correctable})
+    return 0
+
+
+def write_outputs(out, outputs):
+    """Each list of lines to the file out + its extension."""
+    directory = os.path.dirname(out)
     if directory:
         os.makedirs(directory, exist_ok=True)
-    with open(args.out + ".stim", "w") as handle:
-        handle.write("\n".join(stim) + "\n")
-    with open(args.out + ".exp", "w") as handle:
-        handle.write("\n".join(expected) + "\n")
-    with open(args.out + ".cor", "w") as handle:
-        handle.write("".join(line + "\n" for line in correctable))
-    return 0
+    for extension, lines in outputs.items():
+        with open(out + extension, "w") as handle:
+            handle.write("".join(line + "\n" for line in lines))
 
 
 if __name__ == "__main__":
