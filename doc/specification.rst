@@ -238,6 +238,15 @@ word is output as c. Every other word is output as the hard decisions r with
 the fallback flag set. The corrected-symbol count is the number of real
 positions where the output differs from r, so it is zero on fallback.
 
+A selected vector does not guarantee a codeword, because selection compares
+the root count of q1 with its degree and not with the weight of the output
+polynomial. This happens, for example, when the syndromes S_0 .. S_(t+d-1)
+of a test vector are those of d errors (d < t) and the later ones are not.
+The vector's q1 then has degree d and its roots at those errors, q0 has a
+degree of up to t-1, and the vector is selected. Recovery changes the test
+vector only at the d roots, and the check falls back. The status beat of
+such a word keeps the selected flag and the index of the selected vector.
+
 4. Units
 ========
 
@@ -272,13 +281,16 @@ rbl_word_buf    1-4    four word-slot RAMs with their port multiplexers
 
 Stages 2, 3 and 4 share one hand-off protocol with rbl_slot_sched. A one-cycle
 ``i_start`` pulse starts a unit, and the unit copies what it needs from the
-result ports of the previous stage in that cycle. The unit answers with a
-one-cycle ``o_done`` pulse. Its result ports are stable from ``o_done`` until
-its next ``i_start``. A start never arrives while the unit is busy, nor in
-the cycle of the unit's own ``o_done``. Interpolation, selection and recovery
-are already idle in that cycle. The re-encoder is not, because it raises
-``o_done`` in the last cycle of its drain state, and it can take a start only
-from the next cycle. Every unit asserts that a start finds it idle.
+result ports of the previous stage in that cycle. The interpolator is the
+exception. It copies ETA at ``i_start`` and the points, beta' and w in the
+next cycle, so that ``i_start`` drives only a few registers. The unit answers
+with a one-cycle ``o_done`` pulse. Its result ports are stable from
+``o_done`` up to and including the cycle of its next ``i_start``. A start
+never arrives while the unit is busy, nor in the cycle of the unit's own
+``o_done``. Interpolation, selection and recovery are already idle in that
+cycle. The re-encoder is not, because it raises ``o_done`` in the last cycle
+of its drain state, and it can take a start only from the next cycle. Every
+unit asserts that a start finds it idle.
 
 Each stage is IDLE, BUSY or HELD (done, result not yet copied), and the
 scheduler keeps these states in registers. It starts stage k+1 when stage k is
@@ -286,10 +298,12 @@ HELD and stage k+1 is IDLE, and stage 4 also needs a free output slot. Stage k
 moves from HELD to IDLE at the end of the cycle in which stage k+1 starts.
 Stage 4 has no successor and moves from BUSY to IDLE at its ``o_done``. A unit
 is therefore started again no sooner than one cycle after its ``o_done`` in
-stage 4 and two cycles after it in stages 2 and 3. Stage 1 is started by the
-first beat of a frame, which ingest accepts only when a word slot was free and
-stage 1 was IDLE in the previous cycle (4.4). Words therefore move strictly in
-arrival order.
+stage 4 and two cycles after it in stages 2 and 3. The re-encoder can be
+started again in the cycle after the interpolator's start at the earliest,
+which is the cycle in which the interpolator copies the re-encoder's results.
+Stage 1 is started by the first beat of a frame, which ingest accepts only
+when a word slot was free and stage 1 was IDLE in the previous cycle (4.4).
+Words therefore move strictly in arrival order.
 
 The results handed from stage to stage are listed below.
 
@@ -408,10 +422,11 @@ takes ceil((d_x + 1) / 2) + P cycles with P = 5, where d_x = max(w_0, w_1) + 1
 bounds the x-degree of the four coefficient polynomials that the iteration
 reads. The evaluations for the next iteration are formed while the updated
 coefficients are written, so iterations follow each other without a gap. The
-first forward step starts in the cycle after ``i_start``, because it reads
-the inputs copied in that cycle (4.2). A vector is offered to selection one
-cycle after its last iteration ends, so vector 0 is offered F + 2 cycles
-after the start, where F is the sum of the forward step lengths.
+first forward step starts in the cycle after ``i_start``, the cycle in which
+the interpolator copies its inputs (4.2), and takes its point from the input
+ports. A vector is offered to selection one cycle after its last iteration
+ends, so vector 0 is offered F + 2 cycles after the start, where F is the sum
+of the forward step lengths.
 
 A weight grows by at most one per forward step, so forward step s
 (s = 0 .. NSYM-1) takes at most ceil((s + 2) / 2) + 5 cycles. F is therefore

@@ -72,6 +72,8 @@ module rbl_ingest
   logic                       len_err_nxt;
 
   e_t                         beat_e;
+  logic                       position_final;
+  logic                       recv_final_nxt;
   logic                       beat_final;
   logic                       admit_open;
   logic                       admit_open_nxt;
@@ -83,9 +85,12 @@ module rbl_ingest
   logic                       fill_emit;
 
   // The first beat takes its position from the live N_s register, later beats
-  // from the countdown.
+  // from the countdown. Position 0 is decided from the countdown alone to keep
+  // i_cfg_n_s off o_complete. N_s is at least NSYM + 1 when a frame starts
+  // (a_start_length), so a first beat ends its frame only by tlast.
   assign beat_e          = (frame_state_r == FRAME_IDLE) ? e_t'(i_cfg_n_s - 1'b1) : next_e_r;
-  assign beat_final      = i_s_axis_tlast || (beat_e == '0);
+  assign position_final  = (frame_state_r == FRAME_RECV) && (next_e_r == '0);
+  assign beat_final      = i_s_axis_tlast || position_final;
   assign admit_open      = (admit_wait_r == '0);
 
   // Reset gates tready directly so that no beat is taken during reset.
@@ -112,7 +117,7 @@ module rbl_ingest
       FRAME_IDLE, FRAME_RECV: begin
         if (beat_kept) begin
           next_e_nxt = beat_e - 1'b1;
-          if (beat_e == '0) begin
+          if (position_final) begin
             frame_state_nxt = i_s_axis_tlast ? FRAME_IDLE : FRAME_DROP;
             len_err_nxt     = !i_s_axis_tlast;
           end else if (i_s_axis_tlast) begin
@@ -156,6 +161,9 @@ module rbl_ingest
 
   assign admit_open_nxt = (admit_wait_nxt == '0);
 
+  // position 0 next, from the countdown
+  assign recv_final_nxt = (frame_state_r == FRAME_RECV) && (next_e_r == e_t'(beat_kept));
+
   // Input handshake
   // tready is decided a cycle ahead from the state that the next beat meets,
   // so it never depends on the beat on the port. The scheduler lowers i_allow
@@ -164,7 +172,7 @@ module rbl_ingest
   always_comb begin
     unique case (frame_state_nxt)
       FRAME_IDLE: ready_nxt = i_allow;
-      FRAME_RECV: ready_nxt = (next_e_nxt != '0) || admit_open_nxt;
+      FRAME_RECV: ready_nxt = !recv_final_nxt || admit_open_nxt;
       FRAME_FILL: ready_nxt = 1'b0;
       FRAME_DROP: ready_nxt = 1'b1;
       default:    ready_nxt = 1'b0;

@@ -75,31 +75,11 @@ module rbl_interp
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Word inputs
-  // ---------------------------------------------------------------------------
-  gf_t  point_x_r   [  NSYM];
-  gf_t  point_beta_r[  NSYM];
-  gf_t  flip_beta_r [FLIP_N];
-  gf_t  w_r         [NSYM+1];
-  eta_t eta_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      point_x_r    <= i_point_x;
-      point_beta_r <= i_point_beta;
-      flip_beta_r  <= i_flip_beta;
-      w_r          <= i_w;
-      eta_r        <= i_eta;
-    end
-  end
-
-  assign o_w = w_r;
-
-  // ---------------------------------------------------------------------------
   // Control state
   // ---------------------------------------------------------------------------
   state_t  state_r;
   state_t  state_nxt;
+  eta_t    eta_r;
   iter_t   iter_r;
   weight_t weight_r       [2];
   logic    decide_r;
@@ -111,6 +91,7 @@ module rbl_interp
   logic    capture;
   logic    launch;
   iter_t   iter_last;
+  logic    prep;
 
   // iteration under way
   logic    it_unified_r;
@@ -175,7 +156,36 @@ module rbl_interp
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      eta_r <= i_eta;
+    end
+  end
+
   assign o_done = done_r;
+  assign prep   = (state_r == ST_PREP);
+
+  // ---------------------------------------------------------------------------
+  // Word inputs
+  // ---------------------------------------------------------------------------
+  gf_t point_x_r   [  NSYM];
+  gf_t point_beta_r[  NSYM];
+  gf_t flip_beta_r [FLIP_N];
+  gf_t w_r         [NSYM+1];
+
+  // The points and w are copied in ST_PREP, the cycle after i_start, which
+  // keeps the boundary input i_start off their enables. The re-encoder can be
+  // started again in that cycle at the earliest, so its results still hold.
+  always_ff @(posedge i_clk) begin
+    if (prep) begin
+      point_x_r    <= i_point_x;
+      point_beta_r <= i_point_beta;
+      flip_beta_r  <= i_flip_beta;
+      w_r          <= i_w;
+    end
+  end
+
+  assign o_w = w_r;
 
   // ---------------------------------------------------------------------------
   // Point sequence
@@ -216,6 +226,14 @@ module rbl_interp
     for (int b = 0; b < FLIP_N; b++) begin
       if (launch_flipped && launch_rank == rank_t'(b)) launch_beta = flip_beta_r[b];
     end
+
+    // The first launch falls in the copy cycle and takes its point from the
+    // ports.
+    if (prep) begin
+      launch_x    = i_point_x[NSYM-1];
+      next_x      = i_point_x[NSYM-2];
+      launch_beta = i_point_beta[NSYM-1];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -248,21 +266,12 @@ module rbl_interp
   gf_t   iter_x_sq_r;
   gf_t   eval_x_r;
   gf_t   eval_x_sq_r;
-  logic  divide_r;
   pair_t launch_pairs;
 
   always_comb begin
     weight_t top;
     top          = (weight_r[0] > weight_r[1]) ? weight_r[0] : weight_r[1];
     launch_pairs = pair_t'((top + weight_t'(3)) >>> 1);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      divide_r <= 1'b0;
-    end else if (launch) begin
-      divide_r <= (iter_r >= iter_t'(NSYM));
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -277,16 +286,16 @@ module rbl_interp
   // ---------------------------------------------------------------------------
   // Backward decision and evaluations at the new point
   // ---------------------------------------------------------------------------
-  gf_t val_q0[2];
-  gf_t val_q1[2];
-  gf_t der_q0[2];
-  gf_t der_q1[2];
+  gf_t  val_q0            [2];
+  gf_t  val_q1            [2];
+  gf_t  der_q0            [2];
+  gf_t  der_q1            [2];
 
   logic back_keep_r;
-  gf_t back_keep_eval_r;
-  gf_t back_other_eval_r;
-  gf_t point_eval_r[2];
-  gf_t point_der_r[2];
+  gf_t  back_keep_eval_r;
+  gf_t  back_other_eval_r;
+  gf_t  point_eval_r      [2];
+  gf_t  point_der_r       [2];
   logic back_keep;
 
   assign back_keep = pick_lower(val_q1[0] != 8'h00, val_q1[1] != 8'h00, weight_r[0], weight_r[1]);
@@ -379,8 +388,8 @@ module rbl_interp
   // ---------------------------------------------------------------------------
   // Coefficient pipeline
   // ---------------------------------------------------------------------------
-  gf_t cap_q0[COEFS];
-  gf_t cap_q1[COEFS];
+  gf_t  cap_q0   [COEFS];
+  gf_t  cap_q1   [COEFS];
   logic cap_poly;
 
   assign cap_poly = weight_r[1] < weight_r[0];
@@ -391,14 +400,14 @@ module rbl_interp
   ) u_stream (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
-    .i_init            (i_start),
+    .i_init            (prep),
     .i_launch          (launch),
     .i_pairs           (launch_pairs),
     .o_end             (iter_end),
     .i_back_keep       (back_keep_r),
     .i_back_keep_eval  (back_keep_eval_r),
     .i_back_other_eval (back_other_eval_r),
-    .i_divide          (divide_r),
+    .i_divide          (it_unified_r),
     .i_point_x         (iter_x_r),
     .i_point_x_sq      (iter_x_sq_r),
     .i_fwd_grow        (fwd_grow_r),
@@ -422,8 +431,8 @@ module rbl_interp
   logic vec_valid_r;
   vec_t vec_index_r;
   logic vec_last_r;
-  gf_t vec_q0_r[T+1];
-  gf_t vec_q1_r[T+1];
+  gf_t  vec_q0_r    [T+1];
+  gf_t  vec_q1_r    [T+1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -473,6 +482,8 @@ module rbl_interp
   end
 
   a_start_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+
+  a_prep_first : assert property (@(posedge i_clk) disable iff (!i_rst_n) prep |-> launch && iter_r == '0);
 
   a_eta_range : assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> int'(i_eta) <= ETA_MAX);
 

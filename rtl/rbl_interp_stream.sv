@@ -121,11 +121,11 @@ module rbl_interp_stream
   // ---------------------------------------------------------------------------
   // Stage 1: read
   // ---------------------------------------------------------------------------
-  logic s1_valid_r;
-  logic s1_first_r;
-  logic s1_last_r;
+  logic  s1_valid_r;
+  logic  s1_first_r;
+  logic  s1_last_r;
   pair_t s1_out_pair_r;
-  gf_t s1_coef_r[2][2][2];
+  gf_t   s1_coef_r     [2][2][2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -156,12 +156,12 @@ module rbl_interp_stream
   // ---------------------------------------------------------------------------
   // N = B_b Q^(o) + B_o Q^(b). A forward step sets B_b = 1 and B_o = 0 with
   // b = 1, so N is Q^(0) and the same path serves both iteration kinds.
-  logic s2_valid_r;
-  logic s2_first_r;
-  logic s2_last_r;
+  logic  s2_valid_r;
+  logic  s2_first_r;
+  logic  s2_last_r;
   pair_t s2_out_pair_r;
-  gf_t s2_comb_r[2][2];
-  gf_t s2_keep_r[2][2];
+  gf_t   s2_comb_r     [2][2];
+  gf_t   s2_keep_r     [2][2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -241,10 +241,24 @@ module rbl_interp_stream
     end
   end
 
+  // The held terms load only valid pairs and are reset, so the first-step
+  // clear never meets an unknown value in gate-level simulation.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < 2; p++) begin
+        prev_comb_r[p] <= 8'h00;
+        prev_quot_r[p] <= 8'h00;
+      end
+    end else if (s2_valid_r) begin
+      for (int p = 0; p < 2; p++) begin
+        prev_comb_r[p] <= s2_comb_r[p][EVEN];
+        prev_quot_r[p] <= quot[p][EVEN];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < 2; p++) begin
-      prev_comb_r[p] <= s2_comb_r[p][EVEN];
-      prev_quot_r[p] <= quot[p][EVEN];
       for (int e = 0; e < 2; e++) begin
         s3_keep_r[p][e] <= s2_keep_r[p][e];
         if (!i_divide) begin
@@ -322,9 +336,22 @@ module rbl_interp_stream
   end
 
   always_ff @(posedge i_clk) begin
-    s4_coef_r   <= write_coef;
-    hold_div_r  <= s3_div_r;
-    hold_keep_r <= s3_keep_r;
+    s4_coef_r <= write_coef;
+  end
+
+  // reset for the same reason as the stage 3 held terms
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int e = 0; e < 2; e++) begin
+          hold_div_r[p][e]  <= 8'h00;
+          hold_keep_r[p][e] <= 8'h00;
+        end
+      end
+    end else if (s3_valid_r) begin
+      hold_div_r  <= s3_div_r;
+      hold_keep_r <= s3_keep_r;
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -183,6 +183,9 @@ module rbl_outcheck
   // ---------------------------------------------------------------------------
   // The stream runs in ascending e, so the Horner constants are the inverse
   // roots. Each accumulator ends as a nonzero multiple of its syndrome.
+  // The accumulators and the change count are reset although the first symbol
+  // discards their old value, because synthesis can fold that discard into
+  // logic that a gate-level simulation cannot resolve from an unknown start.
   gf_t             syndrome_r       [NSYM];
   logic [NSYM-1:0] syndrome_nonzero;
 
@@ -190,7 +193,9 @@ module rbl_outcheck
     localparam gf_t HORNER = gf_alpha_pow(-(FCR + m), FIELD_POLY);
 
     always_ff @(posedge i_clk) begin
-      if (sym_valid_r) begin
+      if (!i_rst_n) begin
+        syndrome_r[m] <= '0;
+      end else if (sym_valid_r) begin
         syndrome_r[m] <= (sym_first ? '0 : gf_mul(syndrome_r[m], HORNER, FIELD_POLY)) ^ sym_c_r;
       end
     end
@@ -202,7 +207,9 @@ module rbl_outcheck
   // Changed symbols and verdict
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (sym_valid_r) begin
+    if (!i_rst_n) begin
+      diff_count_r <= '0;
+    end else if (sym_valid_r) begin
       diff_count_r <= (sym_first ? '0 : diff_count_r) + count_t'(sym_c_r != sym_r_r);
     end
   end

@@ -57,8 +57,12 @@ module rbl_recover
     end
   end
 
+  // e_r drives the SRAM address while the enable is low, so it is reset.
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (!i_rst_n) begin
+      e_r   <= '0;
+      n_s_r <= '0;
+    end else if (i_start) begin
       e_r   <= '0;
       n_s_r <= i_n_s;
     end else if (run_r) begin

@@ -233,8 +233,12 @@ module rbl_select
     end
   end
 
+  // Reset so that the first-step clear never meets an unknown start value in
+  // gate-level simulation.
   always_ff @(posedge i_clk) begin
-    if (flag_valid_r) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else if (flag_valid_r) begin
       count_r <= (flag_first_r ? '0 : count_r) + ns_t'(flag_count);
     end
   end

@@ -184,11 +184,10 @@ module rbl_gls_tb;
   // ---------------------------------------------------------------------------
   // Passes, errors and the end of the run
   // ---------------------------------------------------------------------------
-  // Pass 1 starts from the unknown state and tolerates unknown data bits,
-  // which it counts. Pass 2 follows a second reset and is bit-exact.
+  // Pass 1 starts from the unknown state and pass 2 follows a second reset.
+  // Both must be bit-exact, and an unknown bit counts as wrong.
   int unsigned errors       = 0;
   int          pass         = 0;
-  bit          strict       = 1'b0;
   int unsigned beats_seen   = 0;
   int unsigned words_in     = 0;
   int unsigned words_out    = 0;
@@ -214,13 +213,14 @@ module rbl_gls_tb;
       first_words = words_out;
       first_exact = words_exact;
     end
-    $display("gls: pass 1 from X: %0d of %0d words out, %0d bit-exact, %0d unknown bits",
-             first_words, word_count, first_exact, unknown_bits);
+    $display("gls: pass 1 from X: %0d of %0d words out, %0d bit-exact",
+             first_words, word_count, first_exact);
     $display("gls: pass 2 after reset: %0d of %0d words checked bit-exact, %0d beats",
              pass == 2 ? words_exact : 0, word_count, pass == 2 ? beats_seen : 0);
+    $display("gls: %0d unknown bits in outputs and register reads", unknown_bits);
     $display("gls: %0d cycles, %0d errors", cycle, total);
     if (total == 0 && pass == 2 && words_exact == word_count && first_words == word_count
-        && word_count > 0) begin
+        && first_exact == word_count && word_count > 0) begin
       $display("TEST PASSED");
       $finish;
     end else begin
@@ -381,8 +381,8 @@ module rbl_gls_tb;
   // ---------------------------------------------------------------------------
   // Output check
   // ---------------------------------------------------------------------------
-  // Counts the bits of actual that differ from expected, and those that are
-  // unknown. An unknown bit is wrong in pass 2.
+  // Counts the bits of actual that differ from expected, unknown bits
+  // included, and the unknown bits alone for the report.
   task automatic compare_bits(input logic [DATA_W-1:0] actual,
                               input logic [DATA_W-1:0] expected, output int wrong,
                               output int unknown_count);
@@ -390,11 +390,7 @@ module rbl_gls_tb;
     unknown_count = 0;
     for (int bit_index = 0; bit_index < DATA_W; bit_index++) begin
       if (unknown(actual[bit_index])) unknown_count++;
-      else if (actual[bit_index] !== expected[bit_index]) wrong++;
-    end
-    if (strict) begin
-      wrong         = wrong + unknown_count;
-      unknown_count = 0;
+      if (actual[bit_index] !== expected[bit_index]) wrong++;
     end
   endtask
 
@@ -419,7 +415,7 @@ module rbl_gls_tb;
           if (word_unknown > 0)
             $display("gls: pass %0d word %0d has %0d unknown data bits", pass, words_out,
                      word_unknown);
-          if (word_wrong == 0 && word_unknown == 0) words_exact++;
+          if (word_wrong == 0) words_exact++;
           words_out++;
           word_wrong   = 0;
           word_unknown = 0;
@@ -500,7 +496,6 @@ module rbl_gls_tb;
   endtask
 
   task automatic check_identity(input string when);
-    strict = 1'b1;
     reg_expect(REG_STATUS, 32'h1, {"STATUS ", when});
     reg_expect(REG_ETA, 32'(ETA_MAX), {"ETA ", when});
     reg_expect(REG_NS, 32'd255, {"NS ", when});
@@ -516,7 +511,6 @@ module rbl_gls_tb;
     int          setting;
     int unsigned accepted;
     pass        = number;
-    strict      = (number == 2);
     beats_seen  = 0;
     words_in    = 0;
     words_out   = 0;

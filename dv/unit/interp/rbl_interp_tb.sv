@@ -293,6 +293,18 @@ module rbl_interp_tb
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
+  // The re-encoder may be started again in the cycle after i_start, so the
+  // word inputs hold only through that cycle and are random after it.
+  task automatic scramble_inputs(input bit points);
+    eta = eta_t'($urandom);
+    if (points) begin
+      foreach (point_x[i]) point_x[i] = gf_t'($urandom);
+      foreach (point_beta[i]) point_beta[i] = gf_t'($urandom);
+      foreach (flip_beta[i]) flip_beta[i] = gf_t'($urandom);
+      foreach (w_in[i]) w_in[i] = gf_t'($urandom);
+    end
+  endtask
+
   task automatic run_word(input int word, output logic aborted);
     int cycle;
     int v;
@@ -323,6 +335,7 @@ module rbl_interp_tb
     // Signals are sampled 1 ns after the edge, so a handshake seen here
     // completes at the next edge.
     while (v < (1 << word_eta)) begin
+      scramble_inputs(cycle > 0);
       if (word == reset_word && resets == 0 && v == (1 << word_eta) / 2 && cycle > 40) begin
         rst_n = 1'b0;
         repeat (3) begin
