@@ -13,7 +13,7 @@ CCACHE            := $(shell command -v ccache)
 export OBJCACHE   ?= $(CCACHE)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: all lint elab test coverage formal gain sweep scale mutants synth synth-bch pnr gls gls-bch clean
+.PHONY: all lint elab test coverage formal gain sweep scale bch-sweep bch-scale bch-soft-limit mutants synth synth-bch pnr gls gls-bch clean
 
 all: lint elab test
 
@@ -82,6 +82,19 @@ sweep:
 # Outside CI: finds LLR_SCALE in dv/model/words.py
 scale:
 	$(PYTHON) dv/model/coding_gain.py scale
+
+# Outside CI: the Eb/N0 of 1% codeblock failures of the BCH decoder in each
+# mode, which also finds EBN0_1PCT_DB in dv/model/bch_gain.py
+bch-sweep:
+	$(PYTHON) dv/model/bch_gain.py sweep
+
+# Outside CI: confirms BCH_LLR_SCALE in dv/model/bch_words.py
+bch-scale:
+	$(PYTHON) dv/model/bch_gain.py scale
+
+# Outside CI: confirms the SOFT_LIMIT reset value and measures what it costs
+bch-soft-limit:
+	$(PYTHON) dv/model/bch_gain.py soft-limit
 
 # -----------------------------------------------------------------------------
 # Mutants

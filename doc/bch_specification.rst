@@ -80,9 +80,12 @@ counts as 15. Ingest inverts the hard bits of p = 56 .. 62 and keeps their
 reliability, so every later unit sees the uncomplemented code. The hard bits
 after this inversion are called r_e.
 
-The LLRs are expected at the scaling of the Reed-Solomon block
-("Rabaul-LCC Decoder Specification", section 2.4), given for this block in
-section 6.
+The LLRs are expected at 4.0 quantizer steps per natural LLR unit, rounded to
+the nearest step and saturated to -16 .. 15, as section 6 gives. For BPSK
+over AWGN with amplitude A and noise variance sigma^2 the natural LLR is
+2Ay/sigma^2, so the demodulator multiplies y by 8A/sigma^2. Eb/N0 figures of
+this block are per information bit at the rate 56/64, because the filler bit
+is sent.
 
 3. Algorithm
 ============
@@ -229,6 +232,17 @@ Where q1(alpha^e) is nonzero, c_e = y_e. Where it is zero, L'Hopital's rule on
 q0 v and q1 prod(x + alpha^m) gives c_e + phi_e = q0'(alpha^e) / Y_e with
 Y_e = g_RS'(alpha^e) q1'(alpha^e) P_e, and c_e is 1 exactly when
 q0'(alpha^e) + phi_e Y_e is nonzero.
+
+The code limits what selection can find. g(x) = (x + 1)(x^6 + x + 1), so a
+codeword has even weight and every flip changes the parity of a test vector.
+An odd-weight vector lies within one bit of a codeword unless its remainder
+by x^6 + x + 1 is zero, and two of the vectors 0 to 3 have odd weight with
+different remainders. From ETA 2 on, one of vectors 0 to 3 therefore always
+qualifies. Vectors 4 to 15 are never selected, a decoding changes at most
+three bits, and a codeblock is left without a selected vector only at ETA 0
+and 1. ETA 3 and 4 add interpolation work but no coding gain. A selected
+vector always decodes to a codeword, so the remainder reason of section 3.8
+is a guard that no codeblock reaches.
 
 3.7 Recovery
 ------------
@@ -417,12 +431,44 @@ divide operator on signals and no loop that searches an array.
 ================
 
 The LLR scaling and the reset value of SOFT_LIMIT are chosen by sweeps
-outside CI. Their values are given below.
+outside CI on seeds other than the comparison seed of the coding-gain check.
+Their values are given below.
 
-==========================  ===========  =====================================
+==========================  ===========  =============================================
 Value                       Setting      Chosen by
-==========================  ===========  =====================================
-LLR steps per natural unit  2.5          scaling of the Reed-Solomon block
-SOFT_LIMIT reset            44           largest value that rejects the
-                                         noise-free tail sequence at every ETA
-==========================  ===========  =====================================
+==========================  ===========  =============================================
+LLR steps per natural unit  4.0          fewest fixed-point failures at the 1%
+                                         floating-point Eb/N0 (``make bch-scale``)
+SOFT_LIMIT reset            44           largest value that rejects the noise-free
+                                         tail sequence at every ETA
+                                         (``make bch-soft-limit``)
+==========================  ===========  =============================================
+
+The scale sweep decodes 200,000 codeblocks from seed 5407 at 5.80 dB with
+ETA 4 and open limits. The floating-point model fails 1,917 of them, and the
+fixed-point model fails the numbers below.
+
+==========================  =======  =======  =======  =======  =======
+LLR steps per natural unit  2.5      3.0      4.0      5.0      8.0
+==========================  =======  =======  =======  =======  =======
+Fixed-point failures        1,947    1,944    1,944    1,971    2,257
+==========================  =======  =======  =======  =======  =======
+
+The SOFT_LIMIT sweep decodes 100,000 codeblocks per row from seed 3313 at
+5.80 dB with ETA 4 and CHANGE_LIMIT 5. Its results are given below.
+
+==========  ========================  ========================  ==================
+SOFT_LIMIT  Valid codeblocks failed   Random-LLR codeblocks     Noisy tail
+                                      accepted                  sequences accepted
+==========  ========================  ========================  ==================
+44          0.975%                    100%                      85.4%
+1023        0.975%                    100%                      100%
+==========  ========================  ========================  ==================
+
+SOFT_LIMIT 44 therefore costs no valid codeblock at the operating Eb/N0, but
+it rejects only the noise-free tail sequence and the noisy tails whose
+corrections touch reliable bits. Random input and most noisy tails are
+accepted, because their least reliable bits are cheap to change. ETA 0 or 1, or a
+CHANGE_LIMIT of 2 or less, also rejects the noise-free tail, because it lies
+at least three bits from every codeword. A noisy tail whose hard decisions
+moved closer to a codeword can decode under any setting that corrects.

@@ -162,6 +162,7 @@ def check_compare(blocks_total=COMPARE_BLOCKS, seed=COMPARE_SEED):
 # =============================================================================
 SWEEP_CURVES = {
     "floating ETA 4, open limits":        lambda real: decode_float(real),
+    "fixed ETA 4, open limits":           lambda real: decode_fixed(real),
     "fixed ETA 4, reset limits":          lambda real: decode_fixed(real, soft_limit=SOFT_LIMIT_RESET),
     "fixed ETA 0, CHANGE_LIMIT 1 (CCSDS)": lambda real: decode_fixed(real, 0, 1),
 }
