@@ -13,14 +13,39 @@ CCACHE            := $(shell command -v ccache)
 export OBJCACHE   ?= $(CCACHE)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: all lint elab test coverage formal gain sweep scale bch-sweep bch-scale bch-soft-limit mutants synth synth-bch pnr gls gls-bch clean
+.PHONY: all format lint elab test coverage formal gain sweep scale bch-sweep bch-scale bch-soft-limit mutants synth synth-bch pnr gls gls-bch clean
 
 all: lint elab test
 
 # -----------------------------------------------------------------------------
-# Lint
+# Lint and format
 # -----------------------------------------------------------------------------
+# The alignment options keep the aligned columns of declarations, ports and
+# assignments. Packages switch the formatter off around their hand-aligned
+# constants.
+VERIBLE_FLAGS = --wrap_spaces=2 --column_limit=100 \
+                --assignment_statement_alignment=align --port_declarations_alignment=align \
+                --named_port_alignment=align --named_parameter_alignment=align \
+                --module_net_variable_alignment=align --formal_parameters_alignment=align \
+                --case_items_alignment=align --struct_union_members_alignment=align \
+                --enum_assignment_statement_alignment=align
+
+format:
+	verible-verilog-format --inplace $(VERIBLE_FLAGS) rtl/*.sv
+
+# A file that the formatter cannot format, or formats differently, fails.
 lint:
+	@command -v verible-verilog-format >/dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/format
+	@status=0; for f in rtl/*.sv; do \
+	  out=$(BUILD_DIR)/format/$$(basename $$f); \
+	  if ! verible-verilog-format $(VERIBLE_FLAGS) $$f > $$out; then \
+	    echo "format: verible-verilog-format failed on $$f"; status=1; \
+	  elif ! cmp -s $$f $$out; then \
+	    echo "format: $$f differs from verible-verilog-format output"; status=1; \
+	  fi; \
+	done; \
+	echo "format verible rtl/*.sv"; exit $$status
 	@for b in $(BUILDS); do \
 	  echo "lint verilator rbl_lcc_$$b"; \
 	  verilator --lint-only --quiet -Wall -Irtl rtl/verilator_waivers.vlt -F rtl/rbl_lcc_$$b.f \

@@ -279,7 +279,7 @@ module rbl_bch_ingest
   always_comb begin
     o_wr_data = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      o_wr_data[ROW_HARD_LSB+lane] = lane_hard[lane];
+      o_wr_data[ROW_HARD_LSB+lane]             = lane_hard[lane];
       o_wr_data[ROW_REL_LSB+REL_W*lane+:REL_W] = lane_rel[lane];
     end
   end
@@ -336,11 +336,11 @@ module rbl_bch_ingest
   // ---------------------------------------------------------------------------
   // Keys are (absent, reliability). Within a beat the higher lane is sent
   // first, so it wins a tie. Ranks are distinct and every rank is taken.
-  rank_t lane_rank[LANES];
-  entry_t beat_best[ETA_MAX];
-  entry_t beat_best_r[ETA_MAX];
-  logic beat_valid_r;
-  logic beat_last_r;
+  rank_t  lane_rank    [  LANES];
+  entry_t beat_best    [ETA_MAX];
+  entry_t beat_best_r  [ETA_MAX];
+  logic   beat_valid_r;
+  logic   beat_last_r;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) lane_rank[lane] = '0;
@@ -382,10 +382,10 @@ module rbl_bch_ingest
   // ---------------------------------------------------------------------------
   // Held entries come from earlier beats, so a new entry passes a held one
   // only on a strictly smaller key.
-  entry_t held_r[ETA_MAX];
-  entry_t held_nxt[ETA_MAX];
-  rank_t held_rank[ETA_MAX];
-  rank_t new_rank[ETA_MAX];
+  entry_t held_r   [ETA_MAX];
+  entry_t held_nxt [ETA_MAX];
+  rank_t  held_rank[ETA_MAX];
+  rank_t  new_rank [ETA_MAX];
 
   always_comb begin
     for (int index = 0; index < ETA_MAX; index++) begin

@@ -187,8 +187,8 @@ module rbl_bch_interp
   // value of its own point was formed, so the value of the next point sees it.
   gf6_t current_x;
   gf6_t upcoming_x;
-  gf6_t p_low_r   [   NPAR];
-  gf6_t p_cand_r  [ETA_MAX];
+  gf6_t p_low_r    [   NPAR];
+  gf6_t p_cand_r   [ETA_MAX];
   gf6_t beta_r;
   gf6_t beta_next;
 

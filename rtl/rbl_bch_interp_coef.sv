@@ -27,10 +27,10 @@ module rbl_bch_interp_coef
 
   input  gf6_t i_next_x,
   input  gf6_t i_next_x_sq,
-  output gf6_t o_q0_at   [2],
-  output gf6_t o_q1_at   [2],
-  output gf6_t o_q0_slope   [2],
-  output gf6_t o_q1_slope   [2],
+  output gf6_t o_q0_at    [2],
+  output gf6_t o_q1_at    [2],
+  output gf6_t o_q0_slope [2],
+  output gf6_t o_q1_slope [2],
 
   input  logic i_out_poly,
   output gf6_t o_q0      [Q_COEFS],
@@ -208,11 +208,11 @@ module rbl_bch_interp_coef
     logic squared;
 
     for (int part = 0; part < 2; part++) begin
-      squared = i_transform && part == PART_Q0;
+      squared      = i_transform && part == PART_Q0;
 
-      kept_x[ODD] = kept_hold_r[part][EVEN] ^ gf6_mul(i_x, kept_hold_r[part][ODD]);
+      kept_x[ODD]  = kept_hold_r[part][EVEN] ^ gf6_mul(i_x, kept_hold_r[part][ODD]);
       kept_x[EVEN] = kept_r[part][ODD] ^ gf6_mul(i_x, kept_hold_r[part][EVEN]);
-      quot_x[ODD] = quot_hold_r[part][EVEN] ^ gf6_mul(i_x, quot_hold_r[part][ODD]);
+      quot_x[ODD]  = quot_hold_r[part][EVEN] ^ gf6_mul(i_x, quot_hold_r[part][ODD]);
       quot_x[EVEN] = quot_r[part][ODD] ^ gf6_mul(i_x, quot_hold_r[part][EVEN]);
 
       for (int s = 0; s < 2; s++) begin
@@ -264,8 +264,8 @@ module rbl_bch_interp_coef
     end
   end
 
-  assign o_q0_at = '{at_point_r[0], at_point_r[2]};
-  assign o_q1_at = '{at_point_r[1], at_point_r[3]};
+  assign o_q0_at    = '{at_point_r[0], at_point_r[2]};
+  assign o_q1_at    = '{at_point_r[1], at_point_r[3]};
   assign o_q0_slope = '{slope_r[0], slope_r[2]};
   assign o_q1_slope = '{slope_r[1], slope_r[3]};
 

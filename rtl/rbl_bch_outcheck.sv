@@ -359,7 +359,7 @@ module rbl_bch_outcheck
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      stage_cycles_r <= cycle_t'(1);
+      stage_cycles_r               <= cycle_t'(1);
       slot_sequence_r[fill_slot_r] <= starts_r;
     end else if (open_r && stage_cycles_r <= cycle_t'(RECOVER_BUDGET)) begin
       stage_cycles_r <= stage_cycles_r + 1'b1;

@@ -4,6 +4,10 @@
 
 package rbl_bch_pkg;
 
+  // Constants and types are aligned in columns by hand. The formatter does not
+  // align package items, so it leaves the package as written.
+  // verilog_format: off
+
   import rbl_gf_pkg::*;
 
   // ---------------------------------------------------------------------------
@@ -175,5 +179,7 @@ package rbl_bch_pkg;
   localparam int REENC_BUDGET    = 32;
   localparam int INTERP_BUDGET   = 220;
   localparam int RECOVER_BUDGET  = 80;
+
+  // verilog_format: on
 
 endpackage

@@ -163,7 +163,7 @@ module rbl_bch_select
         if (gray[b] && cand_e_r[b] == e_t'(e)) vec_bit[e] = !hard_low_r[e];
       end
       q1_der_p[e] = gf6_mul(der_low(sel_q1_r, e), sel_p_low_r[e]);
-      test[e] = q0_der_r[e] ^ gf6_mul(phi_r[e], gf6_mul(q1_der_p_r[e], grs_der_at(e)));
+      test[e]     = q0_der_r[e] ^ gf6_mul(phi_r[e], gf6_mul(q1_der_p_r[e], grs_der_at(e)));
     end
   end
 

@@ -4,6 +4,10 @@
 
 package rbl_gf_pkg;
 
+  // Constants and types are aligned in columns by hand. The formatter does not
+  // align package items, so it leaves the package as written.
+  // verilog_format: off
+
   // ---------------------------------------------------------------------------
   // Types and constants
   // ---------------------------------------------------------------------------
@@ -263,5 +267,7 @@ package rbl_gf_pkg;
     end
     return result;
   endfunction
+
+  // verilog_format: on
 
 endpackage

@@ -394,21 +394,25 @@ module rbl_outcheck
   localparam int STAGE_BUDGET = 16;
 
   // status beat constants against the fields of status_beat_t
-  localparam status_beat_t SUCCESS_FIELD  = '{success: 1'b1, default: '0};
+  localparam status_beat_t SUCCESS_FIELD = '{success: 1'b1, default: '0};
   localparam status_beat_t FALLBACK_FIELD = '{fallback: 1'b1, default: '0};
-  localparam status_beat_t LEN_ERR_FIELD  = '{len_err: 1'b1, default: '0};
+  localparam status_beat_t LEN_ERR_FIELD = '{len_err: 1'b1, default: '0};
   localparam status_beat_t SELECTED_FIELD = '{selected: 1'b1, default: '0};
-  localparam status_beat_t VEC_FIELD      = '{vec_index: '1, default: '0};
-  localparam status_beat_t COUNT_FIELD    = '{count: '1, default: '0};
+  localparam status_beat_t VEC_FIELD = '{vec_index: '1, default: '0};
+  localparam status_beat_t COUNT_FIELD = '{count: '1, default: '0};
 
-  if ($bits(status_beat_t) != OUT_DATA_W
-      || OUT_DATA_W'(SUCCESS_FIELD) != OUT_DATA_W'(1) << STATUS_SUCCESS_BIT
-      || OUT_DATA_W'(FALLBACK_FIELD) != OUT_DATA_W'(1) << STATUS_FALLBACK_BIT
-      || OUT_DATA_W'(LEN_ERR_FIELD) != OUT_DATA_W'(1) << STATUS_LEN_ERR_BIT
-      || OUT_DATA_W'(SELECTED_FIELD) != OUT_DATA_W'(1) << STATUS_SELECTED_BIT
-      || OUT_DATA_W'(VEC_FIELD) != OUT_DATA_W'((1 << VEC_W) - 1) << STATUS_VEC_LSB
-      || OUT_DATA_W'(COUNT_FIELD) != OUT_DATA_W'((1 << COUNT_W) - 1) << STATUS_COUNT_LSB)
-  begin : g_bad_status_layout
+  localparam bit STATUS_FLAGS_OK =
+      OUT_DATA_W'(SUCCESS_FIELD) == OUT_DATA_W'(1) << STATUS_SUCCESS_BIT
+      && OUT_DATA_W'(FALLBACK_FIELD) == OUT_DATA_W'(1) << STATUS_FALLBACK_BIT
+      && OUT_DATA_W'(LEN_ERR_FIELD) == OUT_DATA_W'(1) << STATUS_LEN_ERR_BIT
+      && OUT_DATA_W'(SELECTED_FIELD) == OUT_DATA_W'(1) << STATUS_SELECTED_BIT;
+  localparam bit STATUS_FIELDS_OK =
+      OUT_DATA_W'(VEC_FIELD) == OUT_DATA_W'((1 << VEC_W) - 1) << STATUS_VEC_LSB
+      && OUT_DATA_W'(COUNT_FIELD) == OUT_DATA_W'((1 << COUNT_W) - 1) << STATUS_COUNT_LSB;
+
+  localparam int STATUS_W = $bits(status_beat_t);
+
+  if (STATUS_W != OUT_DATA_W || !STATUS_FLAGS_OK || !STATUS_FIELDS_OK) begin : g_bad_status_layout
     $error("status bit constants do not match status_beat_t");
   end
 

@@ -442,9 +442,9 @@ module rbl_reencoder
     ram_wdata_r <= gf_mul(delay_beta_r[GF_INV_STAGES-1], denom_inv, FIELD_POLY);
   end
 
-  assign o_ram_we    = ram_we_r;
-  assign o_ram_addr  = ram_addr_r;
-  assign o_ram_wdata = ram_wdata_r;
+  assign o_ram_we     = ram_we_r;
+  assign o_ram_addr   = ram_addr_r;
+  assign o_ram_wdata  = ram_wdata_r;
 
   // ---------------------------------------------------------------------------
   // Results

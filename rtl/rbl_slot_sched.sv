@@ -65,7 +65,7 @@ module rbl_slot_sched #(
   // A stage lets go of its slot when the next stage starts. The last stage
   // has no successor and lets go at its done pulse.
   assign leave[STAGE_LAST-1:0] = start[STAGE_LAST:1];
-  assign leave[STAGE_LAST] = i_done[STAGE_LAST] && state_r[STAGE_LAST] == STAGE_BUSY;
+  assign leave[STAGE_LAST]     = i_done[STAGE_LAST] && state_r[STAGE_LAST] == STAGE_BUSY;
 
   // ---------------------------------------------------------------------------
   // Stage state machines

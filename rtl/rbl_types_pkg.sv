@@ -4,6 +4,10 @@
 
 package rbl_types_pkg;
 
+  // Constants and types are aligned in columns by hand. The formatter does not
+  // align package items, so it leaves the package as written.
+  // verilog_format: off
+
   import rbl_gf_pkg::*;
 
   // ---------------------------------------------------------------------------
@@ -86,5 +90,7 @@ package rbl_types_pkg;
   localparam int CNT_FALLBACKS   = 3;
   localparam int CNT_CORRECTED   = 4;
   localparam int CNT_LEN_ERRORS  = 5;
+
+  // verilog_format: on
 
 endpackage

@@ -52,11 +52,11 @@ module rbl_word_buf
       reenc_hit[slot]   = i_reenc_we && (i_reenc_slot == slot_t'(slot));
       recover_hit[slot] = i_recover_re && (i_recover_slot == slot_t'(slot));
 
-      ram_en[slot]    = ingest_hit[slot] || reenc_hit[slot] || recover_hit[slot];
-      ram_we[slot]    = ingest_hit[slot] || reenc_hit[slot];
-      ram_addr[slot]  = i_recover_addr;
-      ram_wdata[slot] = {i_reenc_wdata, i_ingest_wdata};
-      ram_wmask[slot] = '0;
+      ram_en[slot]      = ingest_hit[slot] || reenc_hit[slot] || recover_hit[slot];
+      ram_we[slot]      = ingest_hit[slot] || reenc_hit[slot];
+      ram_addr[slot]    = i_recover_addr;
+      ram_wdata[slot]   = {i_reenc_wdata, i_ingest_wdata};
+      ram_wmask[slot]   = '0;
       if (ingest_hit[slot]) begin
         ram_addr[slot]  = i_ingest_addr;
         ram_wmask[slot] = MASK_R;
@@ -104,7 +104,7 @@ module rbl_word_buf
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [2:0] slot_owners[SLOT_COUNT];
+  logic [2:0] slot_owners   [SLOT_COUNT];
   logic [2:0] stage_enables;
 
   assign stage_enables = {i_ingest_we, i_reenc_we, i_recover_re};
