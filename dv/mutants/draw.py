@@ -31,21 +31,39 @@ COLUMNS = ("id", "file", "line", "unit", "class", "operator", "test", "result", 
 # handshakes. A file maps to its control sections by ruled title, or to None
 # when the whole file is control. Every other line of rtl/ is datapath.
 CONTROL = {
-    "rbl_slot_sched.sv":    None,
-    "rbl_apb_regs.sv":      None,
-    "rbl_ctrl.sv":          None,
-    "rbl_word_buf.sv":      None,
-    "rbl_lcc_top.sv":       None,
-    "rbl_lcc_255_239.sv":   None,
-    "rbl_lcc_255_223.sv":   None,
-    "rbl_ingest.sv":        {"Frame control"},
-    "rbl_outcheck.sv":      {"Slot pointers and states", "Word context", "Fetch",
-                             "Beat assembly", "Skid buffer", "Word completion"},
-    "rbl_select.sv":        {"Word control", "Vector queue"},
-    "rbl_interp.sv":        {"Control state", "Vector hand-over"},
-    "rbl_interp_stream.sv": {"Read sequencer"},
-    "rbl_reencoder.sv":     {"Control", "Unload queue"},
-    "rbl_recover.sv":       {"Position counter", "Valid and last pipeline"},
+    "rbl_slot_sched.sv":      None,
+    "rbl_apb_regs.sv":        None,
+    "rbl_apb_slave.sv":       None,
+    "rbl_counter_bank.sv":    None,
+    "rbl_ctrl.sv":            None,
+    "rbl_word_buf.sv":        None,
+    "rbl_lcc_top.sv":         None,
+    "rbl_lcc_255_239.sv":     None,
+    "rbl_lcc_255_223.sv":     None,
+    "rbl_ingest.sv":          {"Frame control"},
+    "rbl_outcheck.sv":        {"Slot pointers and states", "Word context", "Fetch",
+                               "Beat assembly", "Skid buffer", "Word completion"},
+    "rbl_select.sv":          {"Word control", "Vector queue"},
+    "rbl_interp.sv":          {"Control state", "Vector hand-over"},
+    "rbl_interp_stream.sv":   {"Read sequencer"},
+    "rbl_reencoder.sv":       {"Control", "Unload queue"},
+    "rbl_recover.sv":         {"Position counter", "Valid and last pipeline"},
+    "rbl_bch_ctrl.sv":        None,
+    "rbl_bch_regs.sv":        None,
+    "rbl_bch_top.sv":         None,
+    "rbl_bch_ingest.sv":      {"Frame control", "Hand-off"},
+    "rbl_bch_reencoder.sv":   {"Control"},
+    "rbl_bch_interp.sv":      {"Iteration control", "Vector port"},
+    "rbl_bch_interp_coef.sv": {"Phase sequencer"},
+    "rbl_bch_select.sv":      {"Codeblock inputs and vector intake"},
+    "rbl_bch_recover.sv":     {"Position sequencing", "Slot reads"},
+    "rbl_bch_outcheck.sv":    {"Output slots", "Beat fetch", "Skid buffer", "Codeblock out"},
+}
+
+# Blocks by file list. Shared modules belong to every block that lists them.
+BLOCKS = {
+    "lcc": ("rbl_lcc_255_239.f", "rbl_lcc_255_223.f"),
+    "bch": ("rbl_bch.f",),
 }
 
 # Sections that hold only elaboration-time code or checks
@@ -56,12 +74,12 @@ DECLARATION = re.compile(r"^(input|output|inout|logic|wire|reg|bit|int|integer|l
                          r"parameter|typedef|genvar|module|endmodule|package|import|function|"
                          r"endfunction)\b|^\w+_[te]\s+\w")
 EXCLUDED    = re.compile(r"\bgenvar\b|\$(error|fatal|warning|info|display)|\bassert\b|"
-                         r"\bassume\b|\bcover\b|^\.[A-Z]|begin\s*:\s*g_")
+                         r"\bassume\b|\bcover\b|^\.[A-Z]|begin\s*:\s*g_|^assign\s+unused_")
 
 # =============================================================================
 # Fault operators, in their fixed order
 # =============================================================================
-RULE             = re.compile(r"^// -{20,}$")
+RULE             = re.compile(r"^// (-{20,}|={20,})$")
 LVALUE           = re.compile(r"^\s*[\w\[\]\.:+\-*' ]+$")
 OUTSIDE_BRACKETS = r"(?![^\[]*\])"
 
@@ -132,6 +150,22 @@ def mutate(code, name):
 # =============================================================================
 # Candidate lines
 # =============================================================================
+def block_files(block):
+    """RTL files of a block's file lists, or every file of rtl/ for no block."""
+    if block is None:
+        return sorted((ROOT / "rtl").glob("*.sv"))
+    found = set()
+    pending = [ROOT / "rtl" / name for name in BLOCKS[block]]
+    while pending:
+        for entry in pending.pop().read_text().splitlines():
+            entry = entry.split("//")[0].strip()
+            if entry.startswith(("-F", "-f")):
+                pending.append(ROOT / "rtl" / entry[2:].strip())
+            elif entry.endswith(".sv"):
+                found.add(ROOT / "rtl" / entry)
+    return sorted(found)
+
+
 def function_spans(lines):
     spans, start, name = {}, None, None
     for number, line in enumerate(lines, 1):
@@ -144,15 +178,41 @@ def function_spans(lines):
     return spans
 
 
+def logic_lines(lines):
+    """Section title and code of every line that could hold logic.
+
+    Declarations with their continuation lines, elaboration-time sections and
+    both branches of a conditional are left out."""
+    found = {}
+    section, depth, declaring = "", 0, False
+    for number, line in enumerate(lines, 1):
+        text = line.strip()
+        if RULE.match(text) and number + 1 < len(lines) and RULE.match(lines[number + 1].strip()):
+            section = lines[number].strip()[2:].strip()
+        # Neither branch of a conditional is both simulated and taped out
+        if re.match(r"`if(n)?def\b", text):
+            depth += 1
+        elif text.startswith("`endif"):
+            depth -= 1
+        code = text.split("//")[0].rstrip()
+        continued = declaring
+        if code:
+            opens = DECLARATION.match(code) and not code.startswith("end")
+            declaring = (declaring or opens) and not code.endswith(";")
+        if (depth or not code or continued or section in SKIPPED_SECTIONS
+                or DECLARATION.match(code) or EXCLUDED.search(code)):
+            continue
+        found[number] = (section, code)
+    return found
+
+
 def hardware_functions(sources):
     """Functions reached from logic. The rest only compute constants."""
     spans = {(path, name): span for path, lines in sources.items()
              for name, span in function_spans(lines).items()}
     calls = {}
     for path, lines in sources.items():
-        for number, line in enumerate(lines, 1):
-            if DECLARATION.match(line.strip()):
-                continue
+        for number, (_, line) in logic_lines(lines).items():
             caller = next((key for key, (first, last) in spans.items()
                            if key[0] == path and first < number <= last), None)
             for _, name in spans:
@@ -167,8 +227,8 @@ def hardware_functions(sources):
         used |= grown
 
 
-def candidates():
-    sources = {path: path.read_text().splitlines() for path in sorted((ROOT / "rtl").glob("*.sv"))}
+def candidates(block=None):
+    sources = {path: path.read_text().splitlines() for path in block_files(block)}
     hardware = hardware_functions(sources)
     found = []
     for path, lines in sources.items():
@@ -181,20 +241,9 @@ def candidates():
         for line in lines:
             counts[line.strip()] = counts.get(line.strip(), 0) + 1
 
-        section, depth = "", 0
-        for number, line in enumerate(lines, 1):
-            text = line.strip()
-            if RULE.match(text) and number + 1 < len(lines) and RULE.match(lines[number + 1].strip()):
-                section = lines[number].strip()[2:].strip()
-            # Neither branch of a conditional is both simulated and taped out
-            if re.match(r"`if(n)?def\b", text):
-                depth += 1
-            elif text.startswith("`endif"):
-                depth -= 1
-            code = text.split("//")[0].rstrip()
-            if (depth or not code or section in SKIPPED_SECTIONS or counts[text] != 1
-                    or DECLARATION.match(code) or EXCLUDED.search(code)
-                    or (number in inside_function and number not in keep)):
+        for number, (section, code) in logic_lines(lines).items():
+            text = lines[number - 1].strip()
+            if counts[text] != 1 or (number in inside_function and number not in keep):
                 continue
             operators = [name for name in OPERATORS if matches(code, name)]
             if not operators:
@@ -217,9 +266,36 @@ def shuf(items, count, seed):
     return result.stdout.splitlines()
 
 
-def default_test(path):
+def spread(keys, count, seed):
+    """Shuffled keys taken from their units in turn."""
+    order = shuf(keys, len(keys), seed)
+    taken = {}
+    ranked = []
+    for position, key in enumerate(order):
+        unit = key.split(":")[0]
+        taken[unit] = taken.get(unit, 0) + 1
+        ranked.append((taken[unit], position, key))
+    return [key for _, _, key in sorted(ranked)[:count]]
+
+
+# A BCH case that exercises each unit, or the unit test of the interpolator
+BCH_TESTS = {
+    "rbl_bch_regs.sv":        "bch_registers",
+    "rbl_apb_slave.sv":       "bch_registers",
+    "rbl_counter_bank.sv":    "bch_registers",
+    "rbl_bch_ctrl.sv":        "bch_cfg_in_block",
+    "rbl_slot_sched.sv":      "bch_throughput",
+    "rbl_bch_interp.sv":      "unit_bch_interp",
+    "rbl_bch_interp_coef.sv": "unit_bch_interp",
+    "rbl_bch_select.sv":      "unit_bch_interp",
+}
+
+
+def default_test(path, block=None):
+    if block == "bch" or path.name.startswith("rbl_bch_"):
+        return BCH_TESTS.get(path.name, "bch_smoke")
     build = "255_223" if "223" in path.name else "255_239"
-    if path.name in ("rbl_apb_regs.sv", "rbl_ctrl.sv"):
+    if path.name in ("rbl_apb_regs.sv", "rbl_ctrl.sv", "rbl_apb_slave.sv", "rbl_counter_bank.sv"):
         return f"lcc_{build}_reset"
     return f"lcc_{build}_bitexact_mixed"
 
@@ -237,6 +313,10 @@ def main():
     parser = argparse.ArgumentParser(description="Draw mutant lines and add them to the table.")
     parser.add_argument("--control", type=int, default=15, help="control lines to draw")
     parser.add_argument("--datapath", type=int, default=15, help="datapath lines to draw")
+    parser.add_argument("--block", choices=sorted(BLOCKS),
+                        help="draw from the files of one block only")
+    parser.add_argument("--spread", action="store_true",
+                        help="take the shuffled lines from the units in turn")
     parser.add_argument("--seed", default=SEED, help="key of the random byte stream")
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--list", action="store_true", help="print the candidates and stop")
@@ -245,7 +325,7 @@ def main():
     rows = read_table(args.table)
     taken = {(row["file"], row["old"]) for row in rows}
     pool = {"control": {}, "datapath": {}}
-    for path, number, text, kind, operators in candidates():
+    for path, number, text, kind, operators in candidates(args.block):
         name = f"rtl/{path.name}"
         if (name, text) not in taken:
             pool[kind][f"{name}:{number}"] = (path, number, text, operators)
@@ -257,16 +337,24 @@ def main():
 
     # Later draws add rows under a seed of their own
     seed = args.seed if not rows else f"{args.seed}/{len(rows)}"
+    if args.block:
+        seed = f"{seed}/{args.block}"
     added = []
     for kind, count in (("control", args.control), ("datapath", args.datapath)):
-        for key in shuf(sorted(pool[kind]), count, f"{seed}/{kind}"):
+        keys = sorted(pool[kind])
+        if args.spread:
+            drawn = spread(keys, count, f"{seed}/{kind}")
+        else:
+            drawn = shuf(keys, count, f"{seed}/{kind}")
+        for key in drawn:
             path, number, text, operators = pool[kind][key]
             code = text.split("//")[0].rstrip()
             operator = shuf(operators, 1, f"{seed}/{key}")[0]
             added.append({"file": f"rtl/{path.name}", "line": str(number),
                           "unit": path.stem.removeprefix("rbl_"), "class": kind,
-                          "operator": operator, "test": default_test(path), "result": "pending",
-                          "old": text, "new": mutate(code, operator) + text[len(code):]})
+                          "operator": operator, "test": default_test(path, args.block),
+                          "result": "pending", "old": text,
+                          "new": mutate(code, operator) + text[len(code):]})
 
     first = 1 + max((int(row["id"].lstrip("m")) for row in rows), default=0)
     if not args.table.exists():

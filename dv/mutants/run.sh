@@ -47,11 +47,14 @@ verdict() {
 # A unit Makefile opens each verilate log before it runs Verilator, so a log
 # with no executable beside it marks a failed build.
 unit_built() {
-  local log prefix
-  for log in "$1"/*/*verilate.log; do
+  local log prefix found=0
+  for log in "$1"/*verilate.log "$1"/*/*verilate.log; do
+    [[ -e $log ]] || continue
+    found=1
     prefix=${log%verilate.log}
     find "${prefix}obj" -maxdepth 1 -name 'V*' -type f -perm -u+x 2>/dev/null | grep -q . || return 1
   done
+  ((found))
 }
 
 run_unit() {
