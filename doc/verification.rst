@@ -300,13 +300,62 @@ The results of ``make gls`` on the netlist of ``make synth`` are given below.
 =============================  =========================================
 Result                         Value
 =============================  =========================================
-Pass 1 (from X)                5 words out, 4 bit-exact, 143 unknown
-                               bits (137 in word 0, 6 in the SUCCESSES
-                               and FALLBACKS counters)
+Pass 1 (from X)                5 of 5 words bit-exact, counters equal
 Pass 2 (after reset)           5 of 5 words bit-exact, counters equal
+Unknown data bits              none in the output beats and register
+                               reads of either pass
 Unknown control outputs        none
 Cycles simulated               6,163
-Wall time of the simulation    96 s on a shared machine
+Wall time of the simulation    62 s on a shared machine
+=============================  =========================================
+
+The telecommand BCH decoder has a gate-level run of its own. ``make gls-bch``
+simulates the netlist of ``make synth-bch`` (1_2_yosys.v of rbl_bch_top in
+the bch folder of the synthesis work folder) with dv/gls/run_bch.sh and the
+testbench top rbl_bch_gls_tb. The decoder has no SRAM macro, so only the
+standard-cell models are compiled. The run fails when the netlist is missing
+or older than any file of rtl/rbl_bch.f. It uses the same bus-functional
+models, seeds, sink and source settings as the Reed-Solomon run. The checks
+of control outputs, reset and progress are placed in rbl_gls_port_check, and
+the file reading in rbl_gls_pkg.
+
+The case is bch_gls, which ``make test`` also runs in Verilator. Its six
+codeblocks are listed below.
+
+=========  ==================================================  ============================
+Codeblock  Content                                             Expected outcome
+=========  ==================================================  ============================
+0          clean codeword                                      success, vector 0
+1          two errors, one at a flip candidate in S            success, vector 3, 2 changes
+2          every reliability at 15, three changes needed       fallback on soft distance 45
+3          one error on a weak bit                             success, vector 0, 1 change
+4          ETA 1 written before it, three errors that leave    fallback, no vector selected
+           no vector within one bit of a codeword
+5          two errors, one at the R-bar candidate e = 1,       success, vector 1, 2 changes
+           ETA 1
+=========  ==================================================  ============================
+
+The run starts from the unknown state, holds i_rst_n low for 16 cycles while
+a beat and an ETA write are offered, and plays the case once. Every output
+beat of that one pass must be bit-exact. The checks of the table above apply
+to it, except that the registers read after reset are STATUS, ETA,
+CHANGE_LIMIT, SOFT_LIMIT, BUILD_CODE and the six counters, again with the
+first read in the first cycle out of reset. A setting of the stimulus is
+written only when it differs from the value in force, and is read back, so
+the case makes one register write. The watchdog fails the run after 2,048
+cycles without a transfer or at cycle 20,000. The results on the netlist of
+``make synth-bch`` (30,474 cells, 3,695 flip-flops) are given below.
+
+=============================  =========================================
+Result                         Value
+=============================  =========================================
+Codeblocks (from X)            6 of 6 bit-exact, 48 beats compared
+Counters                       all six equal to the ``K`` line
+Unknown data bits              none in the output beats and register
+                               reads
+Unknown control outputs        none
+Cycles simulated               1,458
+Wall time of the simulation    6 s on a shared machine
 =============================  =========================================
 
 8. Telecommand BCH decoder
@@ -560,6 +609,25 @@ Output period, source burst    239.9 cycles per codeblock (target 256)
 Input period, paced source     256.0 cycles per codeblock, no beat held
                                behind its schedule (target 256)
 =============================  ==============================================
+
+8.9 Coverage
+------------
+
+``make coverage`` also builds the BCH testbench with coverage and runs every
+BCH case on it. The BCH RTL and the modules it shares with the
+Reed-Solomon block are reported apart from that block, counted over the BCH
+cases only. The run fails when lines or branches fall under 90% or when a cover
+point of dv/tb/rbl_bch_cover.sv is never hit. The cover points follow the
+cases of section 8.6: reliability ties, ETA 0 and 4, successful vectors that
+flip the candidate at e = 0, 1 or 2 or one in S, a transformed candidate
+toggled back, corrections at e = 0 and on parity bits, the filler received as
+1, no vector at ETA 1 or more, exactly one error in a flipped vector at ETA 4,
+fallback reasons 0, 2 and 3, the tail sequence, both length errors, register
+writes between and inside codeblocks, the two CCSDS modes, backpressure that
+reaches the input, and a reset in traffic followed by a beat and an APB access
+in the first cycle after it. Reason 1 cannot occur, because a selected vector
+always decodes to a codeword. The cover points, the exclusions and the
+measured figures are given in "Rabaul-LCC Coverage", sections 2 to 4.
 
 9. Not covered
 ==============

@@ -26,6 +26,7 @@ TB_LIST     = ROOT / "dv" / "tb" / "rbl_tb.f"
 BCH_TB_LIST = ROOT / "dv" / "tb" / "rbl_bch_tb.f"
 BCH_RTL     = ROOT / "rtl" / "rbl_bch.f"
 COVER_FILE  = ROOT / "dv" / "tb" / "rbl_cover.sv"
+BCH_COVER   = ROOT / "dv" / "tb" / "rbl_bch_cover.sv"
 MODEL_DIR   = ROOT / "dv" / "model"
 GENERATOR   = MODEL_DIR / "gen.py"
 BCH_GEN     = MODEL_DIR / "bch_gen.py"
@@ -65,7 +66,7 @@ VERILATOR_ARGS = [
 ]
 
 # Coverage builds add line, branch and cover-property counters and bind the
-# corner cover points into the top.
+# cover points of the block into its top.
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 FAILURE_LINE = re.compile(r"^(ERROR|MISMATCH|gen:)|^(\[\d+\] )?%(Error|Fatal)")
@@ -159,7 +160,7 @@ def build_command(case, obj, coverage):
     if case.block == "bch":
         arguments = list(VERILATOR_ARGS)
         arguments[arguments.index("rbl_tb_top")] = "rbl_bch_tb_top"
-        extra = COVERAGE_ARGS if coverage else []
+        extra = [*COVERAGE_ARGS, str(BCH_COVER.relative_to(ROOT))] if coverage else []
         command = ["verilator", *arguments,
                    "-Irtl", "-F", str(BCH_RTL.relative_to(ROOT)),
                    "-F", str(BCH_TB_LIST.relative_to(ROOT)), *extra,
@@ -186,8 +187,8 @@ def build_model(variant, case, build_dir, coverage=False):
     # Rebuild only when a source or the command changed
     try:
         sources = list_sources(rtl_list) + list_sources(tb_list)
-        if coverage and case.block != "bch":
-            sources.append(COVER_FILE)
+        if coverage:
+            sources.append(BCH_COVER if case.block == "bch" else COVER_FILE)
         digest = hashlib.sha256(" ".join(command).encode())
         for source in sources:
             digest.update(source.read_bytes())
@@ -307,6 +308,11 @@ def generate_case(case, build_dir, cache_dir, model_key):
         if gen.returncode != 0:
             lines = gen.stderr.strip().splitlines()
             message = first_failure(gen.stderr) or (lines[-1] if lines else f"exit code {gen.returncode}")
+            # A generator that stops on its own verdict (an intent it cannot
+            # meet) has finished, unlike one that crashed or timed out.
+            if (gen.returncode == 1 and lines and "Traceback" not in gen.stderr
+                    and re.match(r"(bch_)?gen: ", lines[-1])):
+                finished_failing.add(case.name)
             return False, f"generator failed: {message}", None
         store_generated(entry, prefix, case.files)
     return True, "", f"{time.time() - start:.0f}s"
@@ -380,11 +386,24 @@ def select_cases(args):
     return cases, broken
 
 
-def extra_checks(build_dir, builds):
-    """Model self-checks, unit testbenches and coding-gain checks, slowest
-    first."""
+def extra_checks(build_dir, builds, blocks):
+    """Model self-checks, unit testbenches and coding-gain checks of the
+    selected blocks, slowest first."""
     python = sys.executable
-    checks = [
+    checks = []
+    if "bch" in blocks:
+        checks += [
+            ("unit_bch_interp", ["make", "-C", "dv/unit/bch_interp", "check",
+                                 f"BUILD_DIR={build_dir}/unit/bch_interp"]),
+            ("bch_model", [python, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                           "dv/model/tests/test_bch_code.py", "dv/model/tests/test_bch_decoder.py",
+                           "dv/model/tests/test_bch_gain.py", "dv/model/tests/test_bch_gen.py"]),
+            ("gain_correction_bch", [python, "dv/model/bch_gain.py", "correction"]),
+            ("gain_fixed_point_bch", [python, "dv/model/bch_gain.py", "compare"]),
+        ]
+    if "lcc" not in blocks:
+        return checks
+    checks += [
         ("unit_recover", ["make", "-C", "dv/unit/recover", "check",
                           f"BUILD_DIR={build_dir}/unit/recover"]),
         ("unit_interp", ["make", "-C", "dv/unit/interp", "check",
@@ -399,7 +418,7 @@ def extra_checks(build_dir, builds):
                        [python, "dv/model/coding_gain.py", "compare", "--build", build]))
     checks += [
         ("model_selfcheck", [python, "-m", "pytest", "-q", "-p", "no:cacheprovider",
-                             "dv/model/tests"]),
+                             "--ignore-glob=dv/model/tests/test_bch_*.py", "dv/model/tests"]),
         ("unit_ram", ["make", "-C", "dv/unit/ram", f"BUILD_DIR={build_dir}/unit/ram"]),
     ]
     return checks
@@ -586,9 +605,10 @@ def main():
             simulate, finish_sim)
 
     # Model, unit and coding-gain checks
-    if not args.no_checks and not args.case and (not args.block or "lcc" in args.block):
-        for position, (name, command) in enumerate(extra_checks(build_dir,
-                                                                args.build or BUILDS)):
+    if not args.no_checks and not args.case:
+        blocks = args.block or ("lcc", "bch")
+        for position, (name, command) in enumerate(extra_checks(build_dir, args.build or BUILDS,
+                                                                blocks)):
             def finish_check(value, name=name):
                 if isinstance(value, Exception):
                     value = (False, f"runner error: {value}", {})

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# report.py : merged RTL coverage and cover points against the goal
+# report.py : merged RTL coverage and cover points per block
 # =============================================================================
 
 import argparse
@@ -14,11 +14,22 @@ from pathlib import Path
 
 ROOT       = Path(__file__).resolve().parents[2]
 EXCLUSIONS = Path(__file__).resolve().parent / "exclusions.txt"
-COVER_FILE = ROOT / "dv" / "tb" / "rbl_cover.sv"
+TB_DIR     = ROOT / "dv" / "tb"
 GOAL       = 90.0
-BUILDS     = ("255_239", "255_223")
+
+# Cover file and builds of each block. A build is the model folder name up to
+# its FCR and field-polynomial suffixes.
+BLOCKS = {
+    "lcc": {"title": "Reed-Solomon decoder rbl_lcc_top",
+            "cover": TB_DIR / "rbl_cover.sv",
+            "builds": ("255_239", "255_223")},
+    "bch": {"title": "telecommand BCH decoder rbl_bch_top",
+            "cover": TB_DIR / "rbl_bch_cover.sv",
+            "builds": ("bch",)},
+}
 
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
+HEADER = re.compile(r"^# SystemC::Coverage-\d+\s*$")
 COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property", re.MULTILINE)
 REGIONS = (
     (re.compile(r"\s*`if(n?def)\b"), re.compile(r"\s*`endif\b")),
@@ -42,16 +53,60 @@ def rtl_path(name):
         return None
 
 
+def build_of(path):
+    """Block and build of a data file, from the name of its model folder."""
+    variant = path.parent.name
+    for block, setup in BLOCKS.items():
+        for build in setup["builds"]:
+            if variant == build or variant.startswith(build + "_"):
+                return block, build
+    return None, None
+
+
+def read_data(path, unparsed):
+    """(fields, hits) of every point of a data file. Lines that are neither the
+    header nor a point go to unparsed."""
+    points = []
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if number == 1 and HEADER.match(line):
+            continue
+        match = POINT.match(line)
+        if not match:
+            unparsed.append(f"{path}:{number}")
+            continue
+        points.append((fields_of(match.group(1)), int(match.group(2))))
+    return points
+
+
 # =============================================================================
 # Exclusions
 # =============================================================================
 class Exclusion:
+    """One line of exclusions.txt. The file pattern may be written
+    <block>:<pattern> to apply to one block and <pattern>@<kind> to leave out
+    one kind of point only (if, else, case, block, cond_then, cond_else). A
+    source text that starts with ^ must stand at the start of the line."""
+
     def __init__(self, pattern, fragment, reason, line_number):
-        self.pattern = pattern
-        self.fragment = fragment
+        block, _, file_pattern = pattern.rpartition(":")
+        file_pattern, _, kind = file_pattern.partition("@")
+        self.block = block or None
+        self.pattern = file_pattern
+        self.kind = kind or None
+        self.anchored = fragment.startswith("^")
+        self.fragment = fragment[1:] if self.anchored else fragment
         self.reason = reason
         self.line_number = line_number
         self.points = 0
+
+    def applies(self, block, path):
+        return (self.block in (None, block)) and fnmatch.fnmatch(path, self.pattern)
+
+    def takes(self, kind_name):
+        return self.kind in (None, kind_name)
+
+    def matches(self, text):
+        return text.startswith(self.fragment) if self.anchored else self.fragment in text
 
 
 def load_exclusions():
@@ -62,19 +117,23 @@ def load_exclusions():
         words = shlex.split(line)
         if len(words) != 3 or not words[2].strip():
             sys.exit(f"{EXCLUSIONS.name}:{number}: expected file, source text and reason")
-        exclusions.append(Exclusion(*words, number))
+        exclusion = Exclusion(*words, number)
+        if exclusion.block is not None and exclusion.block not in BLOCKS:
+            sys.exit(f"{EXCLUSIONS.name}:{number}: unknown block {exclusion.block}")
+        exclusions.append(exclusion)
     return exclusions
 
 
-def excluded_lines(path, exclusions):
-    """Source lines of one file that an exclusion covers, with the exclusion."""
+def excluded_lines(block, path, exclusions):
+    """Source lines of one file that exclusions cover in one block, each with
+    its exclusions in file order."""
     lines = (ROOT / path).read_text().splitlines()
     covered = {}
     for exclusion in exclusions:
-        if not fnmatch.fnmatch(path, exclusion.pattern):
+        if not exclusion.applies(block, path):
             continue
         for index, text in enumerate(lines):
-            if exclusion.fragment not in text:
+            if not exclusion.matches(text):
                 continue
             last = index
             # A conditional block or a function is excluded up to its end
@@ -91,25 +150,25 @@ def excluded_lines(path, exclusions):
                             break
                 break
             for number in range(index + 1, last + 2):
-                covered.setdefault(number, exclusion)
+                covered.setdefault(number, []).append(exclusion)
     return covered
 
 
 # =============================================================================
 # Points
 # =============================================================================
-def read_points(merged):
+def read_points(merged, unparsed):
     """Line and branch points of rtl/, keyed by source position, hits summed
     over every instance and parameter set."""
     points = defaultdict(int)
-    for line in merged.read_text(errors="replace").splitlines():
-        match = POINT.match(line)
-        if not match:
+    for fields, hits in read_data(merged, unparsed):
+        if fields.get("t") == "user":
             continue
-        fields = fields_of(match.group(1))
-        hits = int(match.group(2))
         path = rtl_path(fields.get("f", ""))
         if path is None or not path.startswith("rtl/"):
+            continue
+        if not fields.get("l", "").isdigit():
+            unparsed.append(f"{merged}: point without a line number in {path}")
             continue
         kind = "line" if fields.get("o") == "block" else "branch"
         key = (path, int(fields["l"]), fields.get("n", ""), fields.get("o", ""), kind)
@@ -117,46 +176,49 @@ def read_points(merged):
     return points
 
 
-def read_cover_points(data):
-    """Cover-property hits per build, the build taken from the model folder."""
+def read_cover_points(data, unparsed):
+    """Cover-property hits per build."""
     hits = defaultdict(lambda: defaultdict(int))
-    for path in data:
-        build = "_".join(path.parent.name.split("_")[:2])
-        for line in path.read_text(errors="replace").splitlines():
-            match = POINT.match(line)
-            if match:
-                fields = fields_of(match.group(1))
-                if fields.get("t") == "user":
-                    hits[build][fields.get("o", "")] += int(match.group(2))
+    for path, build in data:
+        for fields, count in read_data(path, unparsed):
+            if fields.get("t") == "user":
+                hits[build][fields.get("o", "")] += count
     return hits
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Merge and report coverage data.")
-    parser.add_argument("--build-dir", default="build/coverage")
-    parser.add_argument("--list-missed", action="store_true", help="print every missed point")
-    args = parser.parse_args()
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
 
-    build_dir = Path(args.build_dir)
-    if not build_dir.is_absolute():
-        build_dir = ROOT / build_dir
-    merged = build_dir / "merged.dat"
-    data = sorted(path for path in build_dir.rglob("*.coverage.dat"))
+
+# =============================================================================
+# One block
+# =============================================================================
+def report_block(block, data, build_dir, exclusions, list_missed, unparsed):
+    """Prints the figures and cover points of one block and returns its
+    failures and the RTL files it reported."""
+    setup = BLOCKS[block]
+    failures = []
+    print(f"== {block}: {setup['title']}")
     if not data:
-        print(f"FAIL no coverage data under {build_dir}")
-        return 1
+        failures.append(f"no coverage data under {build_dir}")
+        print()
+        return failures, set()
 
     # Merge and annotate
+    merged = build_dir / f"merged_{block}.dat"
     merged.unlink(missing_ok=True)
-    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)],
+    subprocess.run(["verilator_coverage", "--write", str(merged), *(str(path) for path, _ in data)],
                    cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
-    subprocess.run(["verilator_coverage", "--annotate", str(build_dir / "annotated"),
+    annotated = build_dir / "annotated" / block
+    annotated.mkdir(parents=True, exist_ok=True)
+    subprocess.run(["verilator_coverage", "--annotate", str(annotated),
                     "--annotate-min", "1", str(merged)],
                    cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
     print(f"merged {len(data)} coverage files into {merged}")
 
-    points = read_points(merged)
-    exclusions = load_exclusions()
+    points = read_points(merged, unparsed)
+    if not points:
+        failures.append("no RTL points in the coverage data")
 
     # Tally per file
     totals = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
@@ -168,8 +230,9 @@ def main():
         every_point[0] += hits > 0
         every_point[1] += 1
         if path not in excluded_by_file:
-            excluded_by_file[path] = excluded_lines(path, exclusions)
-        exclusion = excluded_by_file[path].get(line)
+            excluded_by_file[path] = excluded_lines(block, path, exclusions)
+        exclusion = next((item for item in excluded_by_file[path].get(line, [])
+                          if item.takes(kind_name)), None)
         if exclusion is not None:
             exclusion.points += 1
             totals[path]["excluded"] += 1
@@ -179,9 +242,6 @@ def main():
             totals[path][kind][0] += 1
         else:
             missed.append((path, line, kind_name))
-
-    def percent(hit, total):
-        return 100.0 * hit / total if total else 100.0
 
     print()
     print(f"{'file':28} {'lines':>13} {'branches':>13} {'total':>7} {'excl':>5}")
@@ -209,35 +269,90 @@ def main():
     print(f"without exclusions {every_point[0]} of {every_point[1]} points, "
           f"{percent(*every_point):.1f}%")
 
-    if args.list_missed or min(line_pct, branch_pct, total_pct) < GOAL:
+    if list_missed or min(line_pct, branch_pct, total_pct) < GOAL:
         print()
         for path, line, kind_name in missed:
             print(f"missed {path}:{line} {kind_name}")
 
-    # Cover points, each to be hit in every build
-    labels = COVER_LABEL.findall(COVER_FILE.read_text())
-    cover = read_cover_points(data)
-    failures = []
+    # Cover points, each to be hit in every build of the block
+    labels = COVER_LABEL.findall(setup["cover"].read_text())
+    cover = read_cover_points(data, unparsed)
+    builds = setup["builds"]
+    hit_points = 0
     print()
-    print(f"{'cover point':28}" + "".join(f" {build:>10}" for build in BUILDS))
+    print(f"{'cover point':28}" + "".join(f" {build:>10}" for build in builds))
     for label in labels:
-        row = [cover[build].get(label, 0) for build in BUILDS]
+        row = [cover[build].get(label, 0) for build in builds]
+        hit_points += all(count > 0 for count in row)
         print(f"{label:28}" + "".join(f" {count:10}" for count in row))
-        for build, count in zip(BUILDS, row):
+        for build, count in zip(builds, row):
             if count == 0:
                 failures.append(f"cover point {label} never hit in {build}")
+    print(f"cover points hit {hit_points} of {len(labels)}")
     if not labels:
-        failures.append(f"no cover points found in {COVER_FILE.name}")
+        failures.append(f"no cover points found in {setup['cover'].name}")
+    for build in builds:
+        if not any(path_build == build for _, path_build in data):
+            failures.append(f"no coverage data for build {build}")
 
-    for exclusion in exclusions:
-        if exclusion.points == 0:
-            failures.append(f"exclusion on line {exclusion.line_number} of {EXCLUSIONS.name} "
-                            "matches no point")
     for kind, value in (("line", line_pct), ("branch", branch_pct), ("total", total_pct)):
         if value < GOAL:
             failures.append(f"{kind} coverage {value:.1f}% is under {GOAL:.0f}%")
-
     print()
+    return failures, {path for path, *_ in points}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Merge and report coverage data per block.")
+    parser.add_argument("--build-dir", default="build/coverage")
+    parser.add_argument("--block", choices=sorted(BLOCKS), action="append",
+                        help="report one block, every block by default")
+    parser.add_argument("--list-missed", action="store_true", help="print every missed point")
+    args = parser.parse_args()
+
+    build_dir = Path(args.build_dir)
+    if not build_dir.is_absolute():
+        build_dir = ROOT / build_dir
+    blocks = args.block or list(BLOCKS)
+    failures = []
+
+    # Data files by block, none left over
+    data = defaultdict(list)
+    for path in sorted(build_dir.rglob("*.coverage.dat")):
+        block, build = build_of(path)
+        if block is None:
+            failures.append(f"coverage file of no known build: {path}")
+        elif block in blocks:
+            data[block].append((path, build))
+
+    exclusions = load_exclusions()
+    unparsed = []
+    reported_files = set()
+    for block in blocks:
+        block_failures, files = report_block(block, data[block], build_dir, exclusions,
+                                             args.list_missed, unparsed)
+        reported_files |= files
+        failures += [f"{block}: {failure}" for failure in block_failures]
+
+    # An exclusion must match a point, unless its block or files were not
+    # reported in this run.
+    every_block = set(blocks) == set(BLOCKS)
+    for exclusion in exclusions:
+        if exclusion.points:
+            continue
+        if exclusion.block is not None and exclusion.block not in blocks:
+            continue
+        if not every_block and not any(fnmatch.fnmatch(path, exclusion.pattern)
+                                       for path in reported_files):
+            continue
+        failures.append(f"exclusion on line {exclusion.line_number} of {EXCLUSIONS.name} "
+                        "matches no point")
+
+    for where in unparsed[:10]:
+        failures.append(f"unparsed coverage line {where}")
+    if len(unparsed) > 10:
+        failures.append(f"{len(unparsed) - 10} more unparsed coverage lines")
+
     for failure in failures:
         print(f"FAIL {failure}")
     print("coverage FAILED" if failures else "coverage PASSED")
