@@ -60,6 +60,8 @@ def _check_intent(draft, result, index, label):
     problems = []
     if "success" in expect and bool(result.success[index]) != expect["success"]:
         problems.append(f"success {bool(result.success[index])}, expected {expect['success']}")
+    if "selected" in expect and bool(result.selected[index]) != expect["selected"]:
+        problems.append(f"selected {bool(result.selected[index])}, expected {expect['selected']}")
     if expect.get("exact") and not np.array_equal(result.output_tx()[index], draft.codeword):
         problems.append("output differs from the transmitted codeword")
     if "count" in expect and int(result.count[index]) != expect["count"]:

@@ -88,11 +88,12 @@ class WordMaker:
         hard = codeword ^ error
         return hard, magnitudes, positions
 
-    def flip_candidates(self, codeword, eta, target_rank, other_errors, exclude=()):
+    def flip_candidates(self, codeword, eta, target_rank, other_errors, exclude=(), flip=True):
         """A word whose flip candidates hold one error that the LRB flip removes.
 
         The eta candidates get reliabilities 1..3 and every other symbol at
-        least 4, so the candidates are exactly ranks 0 .. eta-1.
+        least 4, so the candidates are exactly ranks 0 .. eta-1. Without flip
+        the candidates are placed but carry no error, and the target is None.
         """
         n_s = codeword.size
         hard = codeword.copy()
@@ -112,9 +113,11 @@ class WordMaker:
                 lanes[self.rng.choice(above)] = rel
             magnitudes[position] = lanes
 
-        target = int(ranked[target_rank])
-        target_lrb = int(np.argmin(magnitudes[target]))
-        hard[target] ^= 1 << target_lrb
+        target = None
+        if flip:
+            target = int(ranked[target_rank])
+            target_lrb = int(np.argmin(magnitudes[target]))
+            hard[target] ^= 1 << target_lrb
 
         taken = np.concatenate([candidates, np.asarray(list(exclude), dtype=np.int64)])
         others = self.positions(n_s, other_errors, taken)
@@ -306,6 +309,58 @@ def kind_len_late(maker, n_s, eta, options):
 
 
 # =============================================================================
+# Selected words that fall back
+# =============================================================================
+SUBCODE_DEGREE_MAX = 2
+
+
+def subcode_generator(code, roots):
+    """Generator of the roots alpha^FCR .. alpha^(FCR+roots-1), low degree first."""
+    gf = code.field
+    generator = np.array([1], dtype=np.int64)
+    for m in range(roots):
+        generator = gf.poly_mul(generator, np.array([gf.alpha_pow(code.fcr + m), 1]))
+    return generator
+
+
+def kind_subcode(maker, n_s, eta, options):
+    """A word selected with a q1 of the given degree that fails the check.
+
+    The scaled x^k times the generator of t+degree roots leaves the first
+    t+degree syndromes to the degree errors alone, and the word stays more
+    than t errors from every codeword. With flip, an error on the LRB of
+    candidate target_rank moves the same form to a flipped vector.
+    """
+    code = maker.code
+    rng = maker.rng
+    degree = options.get("degree", int(rng.integers(0, SUBCODE_DEGREE_MAX + 1)))
+    if not 0 <= degree <= SUBCODE_DEGREE_MAX:
+        raise ValueError(f"subcode degree {degree} outside 0 .. {SUBCODE_DEGREE_MAX}")
+    flip = bool(options.get("flip", False))
+    target_rank = 0
+    if flip:
+        if eta < 1:
+            raise ValueError("subcode flip needs ETA of at least 1")
+        target_rank = options.get("target_rank", int(rng.integers(0, eta)))
+
+    codeword = maker.codeword(n_s)
+    generator = subcode_generator(code, code.t + degree)
+    shift = int(rng.integers(0, n_s - generator.size + 1))
+    scale = int(maker.error_values(1)[0])
+    positions = n_s - 1 - shift - np.arange(generator.size)
+    hard = codeword.copy()
+    hard[positions] ^= code.field.mul(generator, scale)
+
+    hard, magnitudes, _ = maker.flip_candidates(hard, eta, target_rank, degree, exclude=positions, flip=flip)
+    expect = {"success": False, "selected": True, "count": 0}
+    if flip:
+        expect.update(flip_rank=target_rank, redraw_hard=True)
+    else:
+        expect["vector"] = 0
+    return _draft(maker, codeword, hard, magnitudes, expect)
+
+
+# =============================================================================
 # Roots at pad positions
 # =============================================================================
 PAD_ROOT_TRIES = 20
@@ -415,4 +470,5 @@ KINDS = {
     "len_late":      kind_len_late,
     "exact_t":       kind_exact_t,
     "pad_root":      kind_pad_root,
+    "subcode":       kind_subcode,
 }

@@ -7,8 +7,12 @@ import os
 import subprocess
 import sys
 
-from decoder import STATUS_COUNT_LSB, STATUS_VEC_LSB
-from gen import generate
+import numpy as np
+import pytest
+
+from decoder import STATUS_COUNT_LSB, STATUS_FALLBACK_BIT, STATUS_SELECTED_BIT, STATUS_VEC_LSB, Code, decode_llr
+from gen import CaseError, _check_intent, generate
+from words import WordMaker, kind_subcode, kind_undecodable
 
 GEN = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "gen.py")
 
@@ -97,11 +101,8 @@ def test_cli_writes_both_files(tmp_path):
 
 
 def test_reedsolo_check_catches_a_wrong_word():
-    import numpy as np
-
-    from decoder import Code, decode_llr
     from gen import reedsolo_check
-    from words import WordMaker, kind_errors, kind_flip_only
+    from words import kind_errors, kind_flip_only
 
     code = Code("255_239", 0)
     maker = WordMaker(code, np.random.default_rng(41))
@@ -133,3 +134,36 @@ def test_tuser_later_changes_only_later_tags():
             assert later_fields[2] == frame_tag
         else:
             assert later_fields[2] != frame_tag
+
+
+@pytest.mark.parametrize("build", ["255_239", "255_223"])
+def test_subcode_words_are_selected_and_fall_back(build):
+    code = Code(build, 0)
+    maker = WordMaker(code, np.random.default_rng(53))
+    shapes = [(degree, flip) for degree in range(3) for flip in (False, True)]
+    drafts = [kind_subcode(maker, 255, code.eta_max, {"degree": degree, "flip": flip}) for degree, flip in shapes]
+    result = decode_llr(code, np.array([draft.llr for draft in drafts]), 255, code.eta_max)
+    for index, (degree, flip) in enumerate(shapes):
+        vector = int(result.vector[index])
+        status = int(result.status[index])
+        assert result.selected[index] and not result.success[index]
+        assert (vector != 0) == flip
+        assert result.q1_degree[index, vector] == degree
+        assert status & ((1 << STATUS_VEC_LSB) - 1) == (1 << STATUS_FALLBACK_BIT) | (1 << STATUS_SELECTED_BIT)
+        assert (status >> STATUS_VEC_LSB) & 0xF == vector
+        assert status >> STATUS_COUNT_LSB == 0
+
+
+def test_selected_intent_is_checked():
+    case = dict(CASE, words=[{"kind": "subcode", "count": 2, "degree": 1, "flip": True, "target_rank": 2}])
+    stim, expected = generate(case)
+    headers = [line.split() for line in expected if line.startswith("W")]
+    assert [fields[3:5] for fields in headers] == [["0", "1"], ["0", "1"]]
+    assert all(int(fields[5]) >= 4 for fields in headers)
+
+    code = Code("255_239", 0)
+    draft = kind_undecodable(WordMaker(code, np.random.default_rng(59)), 255, 3, {})
+    result = decode_llr(code, draft.llr[None, :, :], 255, 3)
+    draft.expect = {"selected": True}
+    with pytest.raises(CaseError, match="selected False"):
+        _check_intent(draft, result, 0, "word")
