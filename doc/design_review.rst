@@ -8,8 +8,10 @@ Rabaul-LCC Design Review
 The architecture was reviewed before design work against concrete failing
 cases in three classes: ordinary operation, limits and errors and mode
 changes, and budgets. Findings DR-1 to DR-7 were fixed in the architecture
-before the RTL was written, and DR-8 to DR-10 came from the review of a later
-change to the input handshake. The table gives each failing case, its severity,
+before the RTL was written, DR-8 to DR-10 came from the review of a later
+change to the input handshake, and DR-11 from the review of the change that
+moved the interpolator's copy of its word inputs to the cycle after its
+start. The table gives each failing case, its severity,
 the fix and the test or run that covers it. Test names are case files in
 dv/tests/cases/ run by ``make test``.
 
@@ -125,6 +127,27 @@ dv/tests/cases/ run by ``make test``.
      - ``lcc_255_239_len_back`` (counters read in every cycle around pending
        completions)
 
+   * - DR-11
+     - RS(255,239) under a sink stall with every slot full. When the output
+       slot frees, recovery, interpolation and the re-encoder start in three
+       consecutive cycles, so the re-encoder starts in the cycle in which the
+       interpolator copies the points, beta' and w, and loads w at the same
+       clock edge. A reset in the interpolator's start cycle or copy cycle,
+       with the next start in the first cycle after reset, and ETA 0 words
+       were worked through as well.
+     - none
+     - None needed. The re-encoder cannot start in the interpolator's start
+       cycle, because its stage is HELD then. Its first result change (w)
+       becomes visible only in the cycle after its start, and its points
+       later still, so every result still holds in the copy cycle. A reset
+       in either cycle returns all control state to idle.
+     - ``unit_interp`` (word inputs random from the second cycle after
+       ``i_start``, ETA 0 to ETA_MAX, back-to-back words),
+       ``lcc_255_239_sink_stall`` and ``lcc_255_223_sink_stall`` (the
+       re-encoder starts in the copy cycle 5 and 4 times, output
+       bit-exact), the formal proof of the stage scheduler's start
+       condition
+
 2. Limits kept
 ==============
 
@@ -133,3 +156,78 @@ In the 5,000-frame comparison of the fixed-point and floating-point models
 the floating-point model fails 36 and 64 frames, so the 10% margin is 3.6 and
 6.4 frames. Both models decode the same noise realizations from one fixed
 seed, and the report gives both counts and the number of disagreeing frames.
+
+3. Telecommand BCH decoder
+==========================
+
+The architecture of the BCH decoder was reviewed before its RTL was written,
+against a small model of the reviewer's own in GF(2^6) and a brute-force
+Chase decoder. The findings below were fixed in the architecture. The table
+gives each failing case, its severity, the fix and the test or run that
+covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-B1
+     - A codeword with errors at e = 40 and e = 20, reliability 12
+       everywhere except 1 at e = 20, ETA 1. Vector 0 has two errors, yet
+       its q1 is a nonzero constant, so c_0 .. c_2 equal r_0 .. r_2 and are
+       binary. The binary test of the reference selects vector 0, recovery
+       returns r and the codeblock falls back, although vector 1 is one bit
+       from the codeword. The test passed every one of 1,548 undecodable
+       vectors.
+     - high
+     - A vector qualifies when its two weights differ and the constant
+       coefficient of q1 is nonzero. c_0 .. c_2 are still computed for the
+       selected vector.
+     - ``bch_review_b1``, ``gain_correction_bch`` (brute-force comparison),
+       ``unit_bch_interp`` (qualification of every vector against hard
+       decoding)
+   * - DR-B2
+     - The same codeblock. Read literally, the transformation rule
+       multiplied every later beta by (alpha^e + alpha^m), the point m
+       itself included, so the flipped point became (alpha^20, 0) and
+       vector 1 stayed undecodable. A model written from that text agrees
+       with RTL built from it.
+     - medium
+     - The factor of a transformation at m' applies to every point except
+       m' itself, the flipped value of m is g_RS(alpha^m) times the factors
+       of the other transformations, and a candidate toggled back takes the
+       factors of transformations made after its first toggle.
+     - ``bch_review_b1``, ``bch_toggled_back``, ``bch_model`` (a model with
+       the factor on the candidate's own point fails), ``gain_correction_bch``
+   * - DR-B3
+     - A source at the rated rate offers one beat every 32 cycles. With the
+       re-encoder's work inside stage 1 (8 beats + 72 cycles), stage 1 holds
+       a codeblock to about cycle 297, so the next first beat waits about 41
+       cycles every time and the rate falls to about 17.2 Mbit/s. A test
+       that bursts every codeblock does not show it.
+     - medium
+     - Ingest finishes 3 cycles after its last row, and the candidate values
+       are formed in a re-encoder stage of its own.
+     - ``bch_review_b3`` and ``bch_latency`` (source at one beat every 32
+       cycles, input period and latency checked)
+   * - DR-B4
+     - Hard-decision input (every magnitude 15), one error, ETA 0,
+       CHANGE_LIMIT 1, SOFT_LIMIT at any reset value of 14 or less. The soft
+       distance is 15, so the block falls back where the CCSDS
+       single-error-correcting decoder corrects.
+     - low
+     - The error-correcting mode is stated as ETA 0, CHANGE_LIMIT 1 and
+       SOFT_LIMIT 1023.
+     - ``bch_review_b4`` and ``bch_ccsds_correct`` (against the model's CCSDS
+       error-correcting decoder)
+
+The reviewer also checked the code view and both constants (1/v(alpha^e) and
+1/v'(alpha^m)), the rest of the decode path once DR-B1 and DR-B2 were fixed
+(3,000 codeblocks equal to the brute-force decoder), the degree bound of 7,
+the interpolation count, the distance of at least three from the tail
+sequence to every codeword, the slot size and the latency estimate, and found
+them correct.

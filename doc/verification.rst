@@ -183,6 +183,13 @@ a stage starts only on the slot its predecessor holds, that no two stages own
 a slot and that nothing is lost or duplicated, and that every word is freed
 within 28 cycles when each unit finishes within 4 cycles and the output slot
 is never busy for more than 3 cycles in a row. Both proofs are unbounded.
+The scheduler is generic in STAGE_COUNT and SLOT_COUNT, and the proofs run at
+4 stages and 4 slots, the values of both blocks: rbl_ctrl and rbl_bch_ctrl
+instantiate it with those parameters, so the proofs cover the word slots of
+the Reed-Solomon block and the codeblock slots of the BCH decoder alike. Its
+properties also run as concurrent assertions in every simulation of both
+blocks. The safety task was also run once at 3 stages and 4 slots, 5 and 4,
+and 5 and 8, outside ``make formal``.
 
 ``make mutants`` applies each deliberate test bug of dv/mutants/mutants.tsv to
 a copy of the tree and runs its test. It accepts a survivor only when the
