@@ -406,6 +406,29 @@ module rbl_lcc_top
     o_m_axis_tlast
   ));
 
+  // hand-off to interpolation
+  // The interpolator copies the re-encoder's results in the cycle after its
+  // start, so they must still hold then.
+  localparam int FLIP_COUNT = ETA_MAX > 0 ? ETA_MAX : 1;
+
+  logic [(3 * NSYM + FLIP_COUNT + 1)*GF_W-1:0] reenc_results;
+
+  always_comb begin
+    for (int index = 0; index < NSYM; index++) begin
+      reenc_results[index*GF_W+:GF_W]        = reenc_point_x[index];
+      reenc_results[(NSYM+index)*GF_W+:GF_W] = reenc_point_beta[index];
+    end
+    for (int index = 0; index <= NSYM; index++) begin
+      reenc_results[(2*NSYM+index)*GF_W+:GF_W] = reenc_w[index];
+    end
+    for (int index = 0; index < FLIP_COUNT; index++) begin
+      reenc_results[(3*NSYM+1+index)*GF_W+:GF_W] = reenc_flip_beta[index];
+    end
+  end
+
+  a_reenc_results_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) interp_start |=> $stable(reenc_results));
+
   // stage 3 timing
   // Stage 3 ends within F + 6 + 2^ETA C cycles of its start, where F bounds
   // the forward steps and C is the count of one vector on L lanes.
