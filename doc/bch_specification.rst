@@ -414,11 +414,19 @@ the held candidates. The re-encoder copies its inputs in the cycle of
 alpha^e and of the flipped values, so it raises ``o_done`` 5 cycles after
 ``i_start``.
 
-Interpolation needs 3 forward steps and 2^ETA - 1 unified iterations. With
-serial coefficients an iteration takes d_x + 1 + P cycles for pipeline depth
-P. With every candidate in S and P = 5 the 18 steps take about 190 cycles,
-which fits only because the transformation is folded into the iteration that
-first toggles its candidate.
+Interpolation needs 3 forward steps and 2^ETA - 1 unified iterations. Every
+step takes 9 cycles: two decision cycles, then 7 cycles in which the four
+coefficient pairs of both polynomials are read and written two coefficients
+at a time while the polynomials are evaluated at the next point. The
+transformation of a systematic candidate is folded into the iteration that
+first toggles it, so it adds no cycle. Selection is ready for every vector
+and raises ``o_done`` 3 cycles after the last one. Stage 3 therefore takes
+9 (2 + 2^ETA) + 3 cycles, 30 at ETA 0 and 165 at ETA 4.
+
+Recovery takes one position per cycle in transmission order and hands each
+octet row to the output check as it completes. The output check raises
+``o_done`` 68 cycles after the stage starts, and the first beat of the
+codeblock is valid in the next cycle.
 
 The rated throughput and latency hold while the sink is ready on a random 25%
 of cycles, for a source that offers one beat at least every 32 cycles and for
