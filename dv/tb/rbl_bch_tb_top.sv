@@ -348,7 +348,15 @@ module rbl_bch_tb_top
     rst_n = 1'b1;
   endtask
 
+  // tready is low only in the cycles of the interface's ready table, and the
+  // cycle in which i_rst_n rises is not among them.
+  logic rst_n_seen = 1'b0;
+
   always @(negedge clk) begin
+    if (rst_n && !rst_n_seen && cycle > 0 && s_tready !== 1'b1)
+      tb_error("input tready not high in the cycle in which i_rst_n rises");
+    rst_n_seen <= rst_n;
+
     if (!rst_n && cycle > 0) begin
       if (s_tready !== 1'b0) tb_error("input tready not low in reset");
       if (m_tvalid !== 1'b0) tb_error("output tvalid not low in reset");
