@@ -207,7 +207,8 @@ Completing input beat and a status beat             both counters increment
 The block has one reset, which clears every codeblock in flight, the
 counters and the registers. In every cycle in which i_rst_n is low,
 o_s_axis_tready, o_m_axis_tvalid and o_pready are low, so no port accepts or
-offers a transfer. In the first cycle after i_rst_n has been sampled high,
-tready is high, the input stream may accept a first beat and an APB access
-completes normally. A reset in the middle of a codeblock loses it, its
+offers a transfer. tready is high already in the cycle in which i_rst_n
+rises. In the first cycle after i_rst_n has been sampled high, tready is
+high, the input stream may accept a first beat and an APB access completes
+normally. A reset in the middle of a codeblock loses it, its
 pending completion and the beats already accepted.
