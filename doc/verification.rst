@@ -197,8 +197,18 @@ row's result marks it equivalent or waived with a reason, and at most two
 rows may be waived. The equivalence proof is not part of ``make mutants``.
 It is run by hand with dv/mutants/prove.sh, which has eqy compare the unit
 with and without the fault for the parameter values given on its command
-line. The one row marked equivalent, m29 in rbl_sorter, was proved for
-NSYM = 16 and for NSYM = 32 (``prove.sh m29 -G NSYM=32``, 47 minutes).
+line. The one Reed-Solomon row marked equivalent, m29 in rbl_sorter, was
+proved for NSYM = 16 and for NSYM = 32 (``prove.sh m29 -G NSYM=32``, 47
+minutes).
+
+The table holds 30 rows for each block, drawn by ``draw.py --block lcc`` and
+``draw.py --block bch``, half in control logic. A BCH row is proved in the
+BCH design around it, read from rtl/rbl_bch.f with the row's file swapped.
+``prove.sh`` can prove at another top (``-t``), leave named nets unmatched
+(``-u``), take out-of-range reads as zero (``-z``) and run Yosys
+equiv_induct instead of eqy (``-e``). The BCH rows marked equivalent were
+proved by hand with the commands given in their result column, in 1 to 23
+minutes each. Two BCH rows are waived with their reasons in the table.
 
 6. Testbench options
 ====================
