@@ -19,11 +19,15 @@ two blocks.
   eight 5-bit LLRs per beat and returns the 7 information octets and a
   status beat.
 
-Both have APB4 registers and counters. The Reed-Solomon block is release
-1.0, and this state changes it only where the sections below say. The BCH
-decoder is complete in RTL and tested at its top. `.ci/run` passes, with the
-known failures listed under Known issues. The measured figures, the layout
-tables and what was run and what was not are given below.
+Both have APB4 registers and counters. The telecommand BCH decoder passes
+its sign-off in this state (tests, coverage, proofs, mutants, layout of the
+whole block and the gate-level check) and is released here as its first
+release. The Reed-Solomon block is release 1.0. Its RTL changed since then
+in five units (resets for the gate-level run, the interpolator's copy
+cycle, the first-beat test of ingest), and not every layout of the changed
+units has been run again, as the Layout section says. `.ci/run` passes, with
+the known failures listed under Known issues. The measured figures, the
+layout tables and what was run and what was not are given below.
 
 ## Block diagrams
 
@@ -281,6 +285,7 @@ The figures of the BCH decoder are given below.
 | Area after synthesis | 0.45 mm2 | | `make synth-bch` |
 | Worst setup slack at the slow corner, before placement | +4.34 ns | >= 0 at 80 MHz | `make synth-bch` |
 | Paths from the input stream's payload to its tready, from the output stream's tready to its outputs | none | none | `make synth-bch` |
+| Layout of the whole block at 12.5 ns: every net routed, router DRC violations, worst setup and hold slack at the slow and fast corners | pass: 0 DRC, setup +2.868 / +4.898 ns, hold +0.516 / +0.181 ns | routed, 0, >= 0 | `make pnr-bch` |
 | Gate-level run of the synthesized netlist, case `bch_gls` (6 codeblocks, 48 beats, 1,458 cycles) | pass: bit-exact in the first pass from X, control outputs known in every cycle after reset, counters equal | bit-exact | `make gls-bch` |
 
 A codeblock fails in the coding-gain figures when its 56 information bits
@@ -328,7 +333,7 @@ run laid out the RTL of this state or that of release 1.0.
 | outcheck | 255_239 | this | 2,866 | 98,700 | +1.626 | +2.299 | +0.476 | +0.165 | 0 | yes | pass |
 | outcheck | 255_223 | 1.0 | 4,284 | 118,860 | +1.504 | +2.251 | +0.431 | +0.151 | 0 | yes | pass |
 | recover | 255_239 | this | 4,756 | 75,508 | +2.306 | +2.861 | +0.500 | +0.172 | 0 | yes | pass |
-| recover | 255_223 | 1.0 | 7,483 | 116,263 | +2.338 | +2.871 | +0.504 | +0.174 | 0 | yes | pass |
+| recover | 255_223 | this | 7,518 | 116,254 | +2.302 | +2.867 | +0.306 | +0.186 | 0 | yes | pass |
 | reencoder | 255_239 | 1.0 | 13,503 | 180,115 | +1.575 | +4.217 | +0.350 | +0.107 | 0 | yes | pass |
 | reencoder | 255_223 | 1.0 | 21,523 | 289,339 | +2.441 | +4.583 | +0.459 | +0.168 | 0 | yes | pass |
 | select | 255_239 | 1.0 | 6,484 | 100,803 | +2.934 | +4.767 | +0.411 | +0.176 | 0 | yes | pass |
@@ -389,10 +394,17 @@ control state, and the word inputs are copied in the next cycle.
 
 The BCH decoder is 30,000 cells after synthesis, so `make pnr-bch` lays it
 out whole from the same flow setup and SDC, with the block's port budget of
-3.0 ns on every port and at 40% utilization. Its first run had not finished detailed routing
-when this README was written: the router's violation count after each pass
-was 19,267, 9,680 and 8,906, the pattern of the large Reed-Solomon units
-before they converged.
+3.0 ns on every port and at 40% utilization. Its first run passed, as given
+below.
+
+| Block | Cells | Area (um2) | Setup slow (ns) | Setup fast (ns) | Hold slow (ns) | Hold fast (ns) | DRC | Routed | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| bch | 32,794 | 500,640 | +2.868 | +4.898 | +0.516 | +0.181 | 0 | yes | pass |
+
+The detailed router's violation count after each pass was 19,267, 9,680,
+8,906, 347, 1 and 0, then 206, 17, 24 and 0 after the antenna repair. The
+run laid out the RTL of this state before its package comments for the
+formatter were added.
 
 ## Known issues
 
@@ -478,9 +490,6 @@ Telecommand BCH decoder:
   the limits open. It serves the coding-gain comparison only.
 - The BCH testbench top repeats a few tasks of the Reed-Solomon testbench
   top (reset, register access, reset-port checks), which `duplicates` lists.
-- The layout of the BCH decoder (`make pnr-bch`) has not finished its first
-  run (section Layout), so its timing after layout is not known. The
-  synthesized netlist has +4.34 ns of setup slack before placement.
 - Two BCH mutant rows are waived. m41 (the RAM read enable of the slots)
   only adds reads that recovery never uses, which eqy cannot show without
   the scheduler's invariants. m59 changes a quotient term in
@@ -498,9 +507,18 @@ Telecommand BCH decoder:
 
 ## What was run
 
-`.ci/run` was run on a clean clone of this state with an empty HOME before
-its last README commit. Its results are given in the closing paragraph of
-this section once it has finished.
+This state was checked by `.ci/run` on a clean clone with an empty HOME,
+before its last README commit: `make lint` (format check, Verilator and
+slang on both Reed-Solomon builds and the BCH decoder), `make elab`,
+`make formal`, `make test` (123 passed, and the known failures
+`gain_fixed_point_255_239` and `bch_fallback_remainder`), `make coverage`
+(both blocks at 100% / 100% with their exclusions, 18 of 18 and 34 of 34
+cover points) and `make mutants` (52 killed, 6 rows proved equivalent and 2
+waived, of 60). It took 10 minutes of wall time on 8 cores, with several
+layout runs going beside it, and 53 minutes of processor time. Half the
+processor time, about 27 minutes, is the least that a 2-core machine needs,
+so the 30-minute aim is met with little margin. The steps took 8, 12, 22,
+203, 125 and 218 s of wall time.
 
 The BCH figures of `make bch-sweep`, `make bch-scale` and
 `make bch-soft-limit` come from one run each of the committed model. `make
