@@ -327,17 +327,17 @@ run laid out the RTL of this state or that of release 1.0.
 | ctrl | 255_239 | 1.0 | 3,648 | 59,510 | +0.945 | +1.713 | +0.425 | +0.184 | 0 | yes | pass |
 | ctrl | 255_223 | 1.0 | 3,687 | 59,804 | +1.000 | +1.729 | +0.445 | +0.186 | 0 | yes | pass |
 | ingest | 255_239 | this | 4,155 | 65,776 | +1.897 | +2.578 | +0.284 | +0.156 | 0 | yes | pass |
-| ingest | 255_223 | 1.0 | 7,166 | 116,082 | +0.487 | +2.300 | +0.244 | +0.164 | 0 | yes | pass |
+| ingest | 255_223 | this | 7,107 | 115,477 | +2.148 | +2.706 | +0.231 | +0.155 | 0 | yes | pass |
 | interp | 255_239 | 1.0 | 19,145 | 280,103 | +1.081 | +4.068 | +0.401 | +0.142 | 0 | yes | pass |
-| interp | 255_223 | 1.0 | 26,925 | 412,647 | +0.029 | +3.604 | +0.397 | +0.129 | 0 | yes | pass |
+| interp | 255_223 | this | 27,032 | 411,974 | +1.762 | +4.341 | +0.422 | +0.150 | 0 | yes | pass |
 | outcheck | 255_239 | this | 2,866 | 98,700 | +1.626 | +2.299 | +0.476 | +0.165 | 0 | yes | pass |
-| outcheck | 255_223 | 1.0 | 4,284 | 118,860 | +1.504 | +2.251 | +0.431 | +0.151 | 0 | yes | pass |
+| outcheck | 255_223 | this | 4,306 | 118,189 | +1.743 | +2.355 | +0.442 | +0.150 | 0 | yes | pass |
 | recover | 255_239 | this | 4,756 | 75,508 | +2.306 | +2.861 | +0.500 | +0.172 | 0 | yes | pass |
 | recover | 255_223 | this | 7,518 | 116,254 | +2.302 | +2.867 | +0.306 | +0.186 | 0 | yes | pass |
 | reencoder | 255_239 | 1.0 | 13,503 | 180,115 | +1.575 | +4.217 | +0.350 | +0.107 | 0 | yes | pass |
 | reencoder | 255_223 | 1.0 | 21,523 | 289,339 | +2.441 | +4.583 | +0.459 | +0.168 | 0 | yes | pass |
-| select | 255_239 | 1.0 | 6,484 | 100,803 | +2.934 | +4.767 | +0.411 | +0.176 | 0 | yes | pass |
-| select | 255_223 | 1.0 | 9,713 | 159,990 | +2.950 | +4.744 | +0.310 | +0.114 | 0 | yes | pass |
+| select | 255_239 | this | 6,537 | 102,446 | +2.866 | +4.734 | +0.403 | +0.177 | 0 | yes | pass |
+| select | 255_223 | this | 9,885 | 162,458 | +2.756 | +4.728 | +0.462 | +0.160 | 0 | yes | pass |
 | word_buf | 255_239 | 1.0 | 694 | 120,080 | +2.369 | +4.436 | +0.521 | +0.203 | 0 | yes | pass |
 | word_buf | 255_223 | 1.0 | 694 | 120,080 | +2.369 | +4.436 | +0.521 | +0.203 | 0 | yes | pass |
 
@@ -346,12 +346,13 @@ fill cells left out, and the area includes the SRAM macros. The RTL of
 `rbl_ingest`, `rbl_interp` (with `rbl_interp_stream`), `rbl_outcheck`,
 `rbl_recover` and `rbl_select` changed in this state (resets for the
 gate-level run, the interpolator's copy cycle, the countdown-only first-beat
-test of ingest). This state laid out `ingest`, `outcheck`, `recover` and `select` of
-RS(255,239) again, and all four pass. The runs of `ingest`, `outcheck`,
-`recover`, `select` and `interp` of RS(255,223) had not finished when this
-README was written, and `interp` of RS(255,239) was stopped in clock tree
-synthesis to free the machine for the others, so those rows still give the
-release 1.0 layouts. The countdown-only first-beat test took the
+test of ingest). This state laid out every changed unit of both builds again except
+`interp` of RS(255,239), and all nine pass. The run of `interp` of
+RS(255,239) was stopped in clock tree synthesis to free the machine for the
+others and has not been repeated, so its row still gives the release 1.0
+layout. The new runs laid out the RTL before it was formatted with Verible,
+before an elaboration check of `rbl_outcheck` was split in two constants and
+before an assertion was added to `rbl_lcc_top`, none of which becomes logic. The countdown-only first-beat test took the
 worst path of `ingest` of RS(255,239) from +0.384 ns to +1.897 ns. The
 units `ctrl`, `reencoder` and `word_buf` changed only in their formatting,
 in assertions, and in `ctrl` by the generic slot scheduler and the shared APB
@@ -388,7 +389,8 @@ group of counts.
 In release 1.0 the worst setup path of `interp` of RS(255,223), +0.029 ns at
 the slow corner, ran from the boundary input i_start through the buffer tree
 that fanned it out to the result registers. i_start now loads only the
-control state, and the word inputs are copied in the next cycle.
+control state, and the word inputs are copied in the next cycle, which
+gives +1.762 ns in the layout of this RTL.
 
 ### Telecommand BCH decoder
 
@@ -425,10 +427,9 @@ Reed-Solomon decoder:
   ready on every other cycle in RS(255,239) (2,305 cycles). The
   specification rates latency with the sink ready on a random 75% or 40% of
   cycles, and the testbench checks the bound only there.
-- Five changed units have no layout of this RTL yet: `ingest`, `outcheck`,
-  `recover`, `select` and `interp` of RS(255,223), and `interp` of
-  RS(255,239) (section Layout). Their release 1.0 layouts passed, and the
-  margin of `interp` of RS(255,223) there was +0.029 ns.
+- `interp` of RS(255,239) has no layout of this RTL yet (section Layout).
+  Its release 1.0 layout passed with +1.081 ns, and its RS(255,223) twin of
+  this RTL passes with +1.762 ns.
 - The hold budget of the unit boundaries (minimum input delay 0 and the
   flow's 0.2 ns hold margin) costs hold buffers on registers that take a
   boundary input directly. Clock tree synthesis inserted 3,332 of them in
