@@ -223,7 +223,15 @@ def interpolate(eta, beta, cand_e, flip):
 # Codeblock kinds
 # -----------------------------------------------------------------------------
 KINDS = ["random", "rbar", "all_s", "toggle_back", "error_e0", "undecodable",
-         "one_vector", "clean", "eta0"]
+         "one_vector", "clean", "eta0", "gf_word"]
+
+# A binary codeblock never grows the divided polynomial in a unified iteration.
+# Each toggle changes the parity of the test vector and with it w_0 - w_1, which
+# is 4 for a codeword, 2 for odd parity and 0 otherwise. The gf_word blocks take
+# phi from a word over GF(2^6), whose points reach that branch. They run after
+# the random mix, so its draws stay as they were.
+MIXED_KINDS = KINDS[:-1]
+GF_WORD_BLOCKS = 16
 
 
 def pick_candidates(rng, count, errors, preferred, avoid=()):
@@ -295,6 +303,30 @@ def make_block(rng, kind):
     return r, eta, [int(e) for e in cand]
 
 
+def gf_word_inputs(rng):
+    """Stage 3 inputs of a word over GF(2^6), binary on R-bar."""
+    cand = pick_candidates(rng, ETA_MAX, [], [])
+    phi = [int(value) for value in rng.integers(0, ORDER + 1, size=NPAR)]
+    hard_low = [int(bit) for bit in rng.integers(0, 2, size=NPAR)]
+    beta = [mul(hard_low[e] ^ phi[e], DELTA[e]) for e in range(NPAR)]
+    flip = [DELTA[e] if e < NPAR else GAMMA[e] for e in cand]
+    return cand, phi, hard_low, beta, flip
+
+
+def low_bits(q0, q1, phi, hard_low, cand, eta, v):
+    """c_0 .. c_2 of vector v by the selection rule, for words off the code."""
+    p_low = factors(cand, eta, v)
+    bits = []
+    for e in range(NPAR):
+        y = hard_low[e] ^ sum(gray(v) >> b & 1 for b in range(eta) if cand[b] == e) % 2
+        if poly_eval(q1, alpha(e)) != 0:
+            bits.append(y)
+        else:
+            scale = mul(mul(DELTA[e], poly_eval(poly_der(q1), alpha(e))), p_low[e])
+            bits.append(int(poly_eval(poly_der(q0), alpha(e)) ^ mul(phi[e], scale) != 0))
+    return bits
+
+
 def test_vector(r, cand, v):
     bits = r.copy()
     for b, e in enumerate(cand):
@@ -307,13 +339,28 @@ def test_vector(r, cand, v):
 # Output
 # -----------------------------------------------------------------------------
 def block_record(rng, kind, mode):
-    while True:
-        r, eta, cand = make_block(rng, kind)
-        nearest = [nearest_codeword(test_vector(r, cand, v)) for v in range(1 << eta)]
-        if kind != "undecodable" or all(word is None for word in nearest):
-            break
-    phi, beta, flip = stage3_inputs(r, cand)
-    model = interpolate(eta, beta, cand, flip)
+    if kind == "gf_word":
+        eta = ETA_MAX
+        cand, phi, hard_low, beta, flip = gf_word_inputs(rng)
+        model = interpolate(eta, beta, cand, flip)
+        qualify = [differ and q1[0] != 0 for q0, q1, differ in model]
+        selected = next((v for v, ok in enumerate(qualify) if ok), None)
+        c_low = [0] * NPAR
+        if selected is not None:
+            q0, q1, _ = model[selected]
+            c_low = low_bits(q0, q1, phi, hard_low, cand, eta, selected)
+    else:
+        while True:
+            r, eta, cand = make_block(rng, kind)
+            nearest = [nearest_codeword(test_vector(r, cand, v)) for v in range(1 << eta)]
+            if kind != "undecodable" or all(word is None for word in nearest):
+                break
+        phi, beta, flip = stage3_inputs(r, cand)
+        model = interpolate(eta, beta, cand, flip)
+        hard_low = [int(r[e]) for e in range(NPAR)]
+        qualify = [word is not None for word in nearest]
+        selected = next((v for v, ok in enumerate(qualify) if ok), None)
+        c_low = [int(bit) for bit in nearest[selected][:NPAR]] if selected is not None else [0] * 3
 
     # Candidates past ETA carry junk that both units must ignore.
     cand_x = [alpha(e) for e in cand]
@@ -325,19 +372,17 @@ def block_record(rng, kind, mode):
         flip.append(int(rng.integers(0, 64)))
         cand_e.append(int(rng.integers(0, 64)))
 
-    selected = next((v for v, word in enumerate(nearest) if word is not None), None)
-    c_low = [int(bit) for bit in nearest[selected][:NPAR]] if selected is not None else [0] * 3
     gap = int(rng.integers(0, 4))
     reset_at = int(rng.integers(2, 9 * (2 + (1 << eta)))) if mode == MODE_RESET else 0
 
     values = [KINDS.index(kind), mode, eta, gap, reset_at]
-    values += beta + phi + [int(r[e]) for e in range(NPAR)]
+    values += beta + phi + hard_low
     for b in range(ETA_MAX):
         values += [cand_x[b], cand_in_s[b], flip[b], cand_e[b]]
     values += [int(selected is not None), selected or 0] + c_low
     for v in range(1 << eta):
         q0, q1, differ = model[v]
-        values += [int(nearest[v] is not None), int(differ), sf_mask(cand, eta, v)]
+        values += [int(qualify[v]), int(differ), sf_mask(cand, eta, v)]
         values += q0 + q1 + factors(cand, eta, v)
     return values
 
@@ -351,14 +396,15 @@ def main():
 
     rng = np.random.default_rng(args.seed)
 
-    # Every kind first, at ETA 4 where it allows, then a random mix.
-    plan = [(kind, MODE_PLAIN) for kind in KINDS]
+    # Every binary kind first, at ETA 4 where it allows, then a random mix.
+    plan = [(kind, MODE_PLAIN) for kind in MIXED_KINDS]
     plan += [("all_s", MODE_PLAIN)] * 4 + [("all_s", MODE_STALL), ("random", MODE_RESET)]
     while len(plan) < args.blocks:
-        kind = KINDS[int(rng.integers(0, len(KINDS)))]
+        kind = MIXED_KINDS[int(rng.integers(0, len(MIXED_KINDS)))]
         draw = rng.random()
         mode = MODE_RESET if draw < 0.03 else MODE_STALL if draw < 0.18 else MODE_PLAIN
         plan.append((kind, mode))
+    plan += [("gf_word", MODE_PLAIN)] * GF_WORD_BLOCKS
 
     with open(args.out, "w") as out:
         out.write(f"{len(plan):x}\n")

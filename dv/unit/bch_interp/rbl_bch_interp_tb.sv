@@ -18,7 +18,7 @@ module rbl_bch_interp_tb;
   localparam int MODE_STALL = 1;
   localparam int MODE_RESET = 2;
 
-  localparam string KIND_NAMES[9] = '{
+  localparam string KIND_NAMES[10] = '{
     "random",
     "rbar",
     "all_s",
@@ -27,7 +27,8 @@ module rbl_bch_interp_tb;
     "undecodable",
     "one_vector",
     "clean",
-    "eta0"
+    "eta0",
+    "gf_word"
   };
 
   // ---------------------------------------------------------------------------
@@ -126,7 +127,8 @@ module rbl_bch_interp_tb;
   // Codeblock record
   // ---------------------------------------------------------------------------
   // Qualification and c_0 .. c_2 come from hard decoding of each test vector,
-  // S_F and P_e from the candidate positions, and the polynomials from the
+  // or from the selection rule for the gf_word blocks, which are not binary.
+  // S_F and P_e come from the candidate positions, and the polynomials from the
   // interpolation steps as specified.
   int   fd;
   int   block_kind;
