@@ -8,34 +8,35 @@ module rbl_bch_scoreboard
   import rbl_tb_pkg::tb_error;
   import rbl_tb_pkg::tb_hex_digit;
   import rbl_tb_pkg::tb_parse_hex_list;
+  import rbl_tb_check_pkg::*;
 #(
   parameter int TAG_W = 8
 ) (
-  input logic                  i_clk,
-  input logic                  i_rst_n,
-  input int unsigned           i_cycle,
-  input logic                  i_tvalid,
-  input logic                  i_tready,
-  input logic [OUT_DATA_W-1:0] i_tdata,
-  input logic [TAG_W-1:0]      i_tuser,
-  input logic                  i_tlast
+  input logic                         i_clk,
+  input logic                         i_rst_n,
+  input int unsigned                  i_cycle,
+  input logic                         i_tvalid,
+  input logic                         i_tready,
+  input logic        [OUT_DATA_W-1:0] i_tdata,
+  input logic        [     TAG_W-1:0] i_tuser,
+  input logic                         i_tlast
 );
-
-  localparam int MISMATCH_PRINT_LIMIT = 12;
 
   // Bit e of a word is the coefficient of x^e, and the reliability of e sits
   // at bits 4e+3 .. 4e.
-  typedef logic [CODE_N-1:0]       word_t;
+  typedef logic [CODE_N-1:0] word_t;
   typedef logic [REL_W*CODE_N-1:0] rel_vec_t;
-  typedef logic [PARITY_BITS-1:0]  rem_t;
-  typedef logic [CODE_K-1:0]       info_t;
+  typedef logic [PARITY_BITS-1:0] rem_t;
+  typedef logic [CODE_K-1:0] info_t;
+
+  typedef rbl_tb_beats#(OUT_DATA_W, TAG_W) beats_t;
 
   typedef struct packed {
-    logic    selected;
-    vec_t    vec_index;
-    word_t   word;
+    logic selected;
+    vec_t vec_index;
+    word_t word;
     change_t change_count;
-    soft_t   soft_distance;
+    soft_t soft_distance;
   } chase_t;
 
   // ===========================================================================
@@ -102,11 +103,11 @@ module rbl_bch_scoreboard
   // Selects the first test vector within one bit of a codeword and decodes it
   function automatic chase_t chase_decode(word_t hard, rel_vec_t rel, int eta);
     chase_t result;
-    int     cand_e[ETA_MAX];
-    int     mask;
-    int     position;
-    word_t  test;
-    rem_t   syndrome;
+    int cand_e[ETA_MAX];
+    int mask;
+    int position;
+    word_t test;
+    rem_t syndrome;
 
     result = '0;
     rank_candidates(rel, cand_e);
@@ -134,103 +135,74 @@ module rbl_bch_scoreboard
   // ===========================================================================
   // Expected file
   // ===========================================================================
-  int    block_count = 0;
-  int    exp_index[$];
-  int    exp_success[$];
-  int    exp_selected[$];
-  int    exp_vec[$];
-  int    exp_reason[$];
+  int block_count = 0;
+  int exp_index[$];
+  int exp_success[$];
+  int exp_selected[$];
+  int exp_vec[$];
+  int exp_reason[$];
   string exp_hard[$];
   string exp_rel[$];
   string exp_cands[$];
-  int    exp_first_beat[$];
-  int    exp_beat_count[$];
+  int exp_first_beat[$];
+  int exp_beat_count[$];
 
   logic [OUT_DATA_W-1:0] exp_data[$];
-  logic [TAG_W-1:0]      exp_user[$];
-  logic                  exp_last[$];
+  logic [TAG_W-1:0] exp_user[$];
+  logic exp_last[$];
 
   int unsigned exp_counters[COUNTER_COUNT];
-  bit          exp_counters_valid = 1'b0;
 
   function automatic bit load(string path);
-    int                    file;
-    int                    fields;
-    int                    values[6];
-    int                    last;
-    string                 line;
-    string                 hard;
-    string                 rel;
-    string                 cands;
-    logic [OUT_DATA_W-1:0] data;
-    logic [TAG_W-1:0]      user;
+    string records[$];
+    int unsigned counters[$];
+    string hard;
+    string rel;
+    string cands;
+    int values[5];
 
-    file = $fopen(path, "r");
-    if (file == 0) begin
-      tb_error($sformatf("cannot open expected file %s", path));
+    if (!beats_t::load(
+        path,
+        COUNTER_COUNT,
+        records,
+        exp_data,
+        exp_user,
+        exp_last,
+        exp_first_beat,
+        exp_beat_count,
+        counters
+      ))
       return 1'b0;
-    end
+    foreach (exp_counters[i]) exp_counters[i] = counters[i];
 
-    forever begin
-      if ($fgets(line, file) == 0) break;
-      if (line.len() == 0 || line.getc(0) == "#" || line.getc(0) == "\n") continue;
-      case (line.getc(0))
-        "W": begin
-          fields = $sscanf(line, "W %d %d %d %d %d %s %s %s", values[0], values[1], values[2],
-                           values[3], values[4], hard, rel, cands);
-          if (fields != 8 || values[0] != block_count || hard.len() != 16
-              || rel.len() != CODE_N) begin
-            tb_error($sformatf("malformed W line: %s", line));
-            $fclose(file);
-            return 1'b0;
-          end
-          exp_index.push_back(values[0]);
-          exp_success.push_back(values[1]);
-          exp_selected.push_back(values[2]);
-          exp_vec.push_back(values[3]);
-          exp_reason.push_back(values[4]);
-          exp_hard.push_back(hard);
-          exp_rel.push_back(rel);
-          exp_cands.push_back(cands);
-          exp_first_beat.push_back(exp_data.size());
-          exp_beat_count.push_back(0);
-          block_count++;
-        end
-        "O": begin
-          fields = $sscanf(line, "O %h %h %d", data, user, last);
-          if (fields != 3 || block_count == 0) begin
-            tb_error($sformatf("malformed O line: %s", line));
-            $fclose(file);
-            return 1'b0;
-          end
-          exp_data.push_back(data);
-          exp_user.push_back(user);
-          exp_last.push_back(last != 0);
-          exp_beat_count[block_count-1]++;
-        end
-        "K": begin
-          fields = $sscanf(line, "K %d %d %d %d %d %d", values[0], values[1], values[2],
-                           values[3], values[4], values[5]);
-          if (fields != COUNTER_COUNT) begin
-            tb_error($sformatf("malformed K line: %s", line));
-            $fclose(file);
-            return 1'b0;
-          end
-          foreach (exp_counters[i]) exp_counters[i] = values[i];
-          exp_counters_valid = 1'b1;
-        end
-        default: begin
-          tb_error($sformatf("unknown line in expected file: %s", line));
-          $fclose(file);
-          return 1'b0;
-        end
-      endcase
+    foreach (records[i]) begin
+      if ($sscanf(
+          records[i],
+          "W %d %d %d %d %d %s %s %s",
+          values[0],
+          values[1],
+          values[2],
+          values[3],
+          values[4],
+          hard,
+          rel,
+          cands
+        ) != 8 || values[0] != i || hard.len() != 16 || rel.len() != CODE_N) begin
+        tb_error($sformatf("malformed W line: %s", records[i]));
+        return 1'b0;
+      end
+      exp_index.push_back(values[0]);
+      exp_success.push_back(values[1]);
+      exp_selected.push_back(values[2]);
+      exp_vec.push_back(values[3]);
+      exp_reason.push_back(values[4]);
+      exp_hard.push_back(hard);
+      exp_rel.push_back(rel);
+      exp_cands.push_back(cands);
     end
-    $fclose(file);
-
-    if (!exp_counters_valid) tb_error("expected file has no K line");
+    block_count = records.size();
     allocate();
-    return exp_counters_valid;
+    return 1'b1;
   endfunction
 
   function automatic status_beat_t exp_status(int block);
@@ -240,18 +212,18 @@ module rbl_bch_scoreboard
   // ===========================================================================
   // Input side, filled by the stimulus player
   // ===========================================================================
-  bit               in_started[];
-  bit               in_done[];
+  bit in_started[];
+  bit in_done[];
   logic [TAG_W-1:0] in_tag[];
-  int               in_eta[];
-  int               in_change_limit[];
-  int               in_soft_limit[];
-  word_t            in_word[];
-  logic             in_filler[];
-  rel_vec_t         in_rel[];
-  bit               in_len_err[];
-  int unsigned      in_start_cycle[];
-  int unsigned      in_done_cycle[];
+  int in_eta[];
+  int in_change_limit[];
+  int in_soft_limit[];
+  word_t in_word[];
+  logic in_filler[];
+  rel_vec_t in_rel[];
+  bit in_len_err[];
+  int unsigned in_start_cycle[];
+  int unsigned in_done_cycle[];
 
   function automatic void allocate();
     in_started      = new[block_count];
@@ -273,9 +245,9 @@ module rbl_bch_scoreboard
   // fill beat of zero LLRs.
   function automatic void note_beat(int block, int beat, logic [IN_DATA_W-1:0] data);
     logic [LLR_W-1:0] llr;
-    int               p;
-    int               e;
-    int               magnitude;
+    int p;
+    int e;
+    int magnitude;
     for (int lane = 0; lane < LANES; lane++) begin
       llr       = data[LLR_W*lane+:LLR_W];
       p         = LANES * beat + LANES - 1 - lane;
@@ -284,7 +256,7 @@ module rbl_bch_scoreboard
       if (p == CODE_N) begin
         in_filler[block] = llr[LLR_W-1];
       end else begin
-        e                               = CODE_N - 1 - p;
+        e                             = CODE_N - 1 - p;
         in_word[block][e]             = llr[LLR_W-1] ^ (p >= CODE_K);
         in_rel[block][REL_W*e+:REL_W] = rel_t'(magnitude);
       end
@@ -316,27 +288,27 @@ module rbl_bch_scoreboard
   // ===========================================================================
   // Run state
   // ===========================================================================
-  bit          armed          = 1'b0;
-  int          blocks_out     = 0;
-  int          beat_index     = 0;
-  int          mismatches     = 0;
-  int          extra_beats    = 0;
-  int          blocks_lost    = 0;
-  int          partial_drops  = 0;
-  int          latency_limit  = LATENCY_BOUND;
-  int          latency_max    = 0;
-  int unsigned count_from     = 0;
-  int          first_counted  = 0;
-  int          successes      = 0;
-  int          fallbacks      = 0;
-  int          selected_flips = 0;
+  bit armed = 1'b0;
+  int blocks_out = 0;
+  int beat_index = 0;
+  int mismatches = 0;
+  int extra_beats = 0;
+  int blocks_lost = 0;
+  int partial_drops = 0;
+  int latency_limit = LATENCY_BOUND;
+  int latency_max = 0;
+  int unsigned count_from = 0;
+  int first_counted = 0;
+  int successes = 0;
+  int fallbacks = 0;
+  int selected_flips = 0;
 
   int unsigned status_cycle[$];
-  int          status_block[$];
-  int          latency[$];
+  int status_block[$];
+  int latency[$];
 
   logic [OUT_DATA_W-1:0] seen_data[$];
-  logic [TAG_W-1:0]      seen_user[$];
+  logic [TAG_W-1:0] seen_user[$];
 
   task automatic arm();
     armed = 1'b1;
@@ -360,13 +332,6 @@ module rbl_bch_scoreboard
     seen_user.delete();
   endtask
 
-  function automatic void mismatch(string text);
-    mismatches++;
-    if (mismatches <= MISMATCH_PRINT_LIMIT) $display("MISMATCH %0t: %s", $time, text);
-    if (mismatches == MISMATCH_PRINT_LIMIT)
-      $display("MISMATCH further mismatches are counted only");
-  endfunction
-
   // ===========================================================================
   // Beat comparison
   // ===========================================================================
@@ -375,26 +340,16 @@ module rbl_bch_scoreboard
   end
 
   function automatic void take_beat();
-    int position;
     if (blocks_out >= block_count) begin
       extra_beats++;
       if (extra_beats == 1)
-        tb_error($sformatf("beat %08x/%02x/%0d after the last codeblock", i_tdata, i_tuser,
-                           i_tlast));
+        tb_error({"beat ", beats_t::text(i_tdata, i_tuser, i_tlast), " after the last codeblock"});
       return;
     end
 
-    position = exp_first_beat[blocks_out] + beat_index;
-    if (beat_index >= exp_beat_count[blocks_out]) begin
-      mismatch($sformatf("codeblock %0d beat %0d: no beat expected, seen %08x/%02x/%0d",
-                         blocks_out, beat_index, i_tdata, i_tuser, i_tlast));
-    end else if (i_tdata !== exp_data[position] || i_tuser !== exp_user[position]
-                 || i_tlast !== exp_last[position]) begin
-      mismatch($sformatf("codeblock %0d beat %0d: expected %08x/%02x/%0d, seen %08x/%02x/%0d",
-                         blocks_out, beat_index, exp_data[position], exp_user[position],
-                         exp_last[position], i_tdata, i_tuser, i_tlast));
-    end
-
+    beats_t::compare($sformatf("codeblock %0d", blocks_out), beat_index, exp_first_beat[blocks_out],
+                     exp_beat_count[blocks_out], exp_data, exp_user, exp_last, i_tdata, i_tuser,
+                     i_tlast, mismatches);
     seen_data.push_back(i_tdata);
     seen_user.push_back(i_tuser);
     beat_index++;
@@ -402,9 +357,6 @@ module rbl_bch_scoreboard
 
     status_cycle.push_back(i_cycle);
     status_block.push_back(blocks_out);
-    if (beat_index != exp_beat_count[blocks_out])
-      mismatch($sformatf("codeblock %0d: %0d beats, expected %0d", blocks_out, beat_index,
-                         exp_beat_count[blocks_out]));
     check_block(blocks_out);
     blocks_out++;
     beat_index = 0;
@@ -418,47 +370,58 @@ module rbl_bch_scoreboard
   // The model's record of the codeblock against the testbench's own front end
   function automatic void check_record(int block, string name);
     logic [BLOCK_BITS-1:0] hard;
-    byte_queue_t           cands;
-    int                    cand_e[ETA_MAX];
-    int                    digit;
-    bit                    rel_ok;
+    byte_queue_t cands;
+    int cand_e[ETA_MAX];
+    int digit;
+    bit rel_ok;
 
     void'($sscanf(exp_hard[block], "%h", hard));
     if (hard !== {in_word[block], in_filler[block]})
-      tb_error($sformatf("%s: model hard bits %s, sent %016x", name, exp_hard[block],
-                         {in_word[block], in_filler[block]}));
+      tb_error($sformatf(
+               "%s: model hard bits %s, sent %016x",
+               name,
+               exp_hard[block],
+               {
+                 in_word[block], in_filler[block]
+               }
+               ));
     rel_ok = 1'b1;
     for (int p = 0; p < CODE_N; p++) begin
       digit = tb_hex_digit(exp_rel[block].getc(p));
       if (digit != rel_of(in_rel[block], CODE_N - 1 - p)) rel_ok = 1'b0;
     end
     if (!rel_ok)
-      tb_error($sformatf("%s: model reliabilities %s differ from the sent LLRs", name,
-                         exp_rel[block]));
+      tb_error($sformatf(
+               "%s: model reliabilities %s differ from the sent LLRs", name, exp_rel[block]));
 
     rank_candidates(in_rel[block], cand_e);
     if (!tb_parse_hex_list(exp_cands[block], cands) || cands.size() != in_eta[block]) begin
-      tb_error($sformatf("%s: model candidates %s at ETA %0d", name, exp_cands[block],
-                         in_eta[block]));
+      tb_error($sformatf("%s: model candidates %s at ETA %0d", name, exp_cands[block], in_eta[block]
+               ));
       return;
     end
     foreach (cands[rank])
-      if (int'(cands[rank]) != cand_e[rank])
-        tb_error($sformatf("%s: model candidate %0d at e %0d, testbench ranks e %0d", name, rank,
-                           cands[rank], cand_e[rank]));
+    if (int'(cands[rank]) != cand_e[rank])
+      tb_error($sformatf(
+               "%s: model candidate %0d at e %0d, testbench ranks e %0d",
+               name,
+               rank,
+               cands[rank],
+               cand_e[rank]
+               ));
   endfunction
 
   function automatic void check_block(int block);
-    string        name;
+    string name;
     status_beat_t status;
     status_beat_t predicted;
-    chase_t       chase;
-    info_t        info;
-    word_t        hard;
-    word_t        codeword;
-    int           changes;
-    int           soft_sum;
-    int           wait_cycles;
+    chase_t chase;
+    info_t info;
+    word_t hard;
+    word_t codeword;
+    int changes;
+    int soft_sum;
+    int wait_cycles;
 
     name = $sformatf("codeblock %0d", block);
     if (!in_done[block]) begin
@@ -472,19 +435,12 @@ module rbl_bch_scoreboard
     hard = in_word[block];
 
     // order and tags
-    foreach (seen_user[i])
-      if (seen_user[i] !== in_tag[block]) begin
-        tb_error($sformatf("%s beat %0d: tag %02x, sent as %02x", name, i, seen_user[i],
-                           in_tag[block]));
-        break;
-      end
+    beats_t::check_tags(name, seen_user, in_tag[block]);
 
     // latency from the completing input beat
     wait_cycles = int'(i_cycle - in_done_cycle[block]);
     latency.push_back(wait_cycles);
-    if (wait_cycles > latency_max) latency_max = wait_cycles;
-    if (latency_limit > 0 && wait_cycles > latency_limit)
-      tb_error($sformatf("%s latency %0d cycles, bound %0d", name, wait_cycles, latency_limit));
+    tb_check_latency(name, wait_cycles, latency_limit, latency_max);
 
     check_record(block, name);
 
@@ -493,29 +449,35 @@ module rbl_bch_scoreboard
       if (seen_data[beat][OUT_DATA_W-1:LANES] != '0)
         tb_error($sformatf("%s beat %0d: upper bits %08x", name, beat, seen_data[beat]));
       for (int lane = 0; lane < LANES; lane++)
-        info[CODE_K-1-LANES*beat-(LANES-1-lane)] = seen_data[beat][lane];
+      info[CODE_K-1-LANES*beat-(LANES-1-lane)] = seen_data[beat][lane];
     end
     status = status_beat_t'(seen_data[BEATS-1]);
 
     // independent decoder
-    chase                   = chase_decode(hard, in_rel[block], in_eta[block]);
-    predicted               = '0;
-    predicted.filler        = in_filler[block];
-    predicted.len_err       = in_len_err[block];
-    predicted.selected      = chase.selected;
-    predicted.vec_index     = chase.vec_index;
-    predicted.change_count  = chase.change_count;
+    chase = chase_decode(hard, in_rel[block], in_eta[block]);
+    predicted = '0;
+    predicted.filler = in_filler[block];
+    predicted.len_err = in_len_err[block];
+    predicted.selected = chase.selected;
+    predicted.vec_index = chase.vec_index;
+    predicted.change_count = chase.change_count;
     predicted.soft_distance = chase.soft_distance;
     predicted.success       = chase.selected && int'(chase.change_count) <= in_change_limit[block]
         && int'(chase.soft_distance) <= in_soft_limit[block];
-    predicted.fallback      = !predicted.success;
+    predicted.fallback = !predicted.success;
     if (!chase.selected) predicted.reason = REASON_NO_VECTOR;
     else if (int'(chase.change_count) > in_change_limit[block]) predicted.reason = REASON_CHANGES;
     else if (int'(chase.soft_distance) > in_soft_limit[block]) predicted.reason = REASON_SOFT;
     if (status !== predicted)
-      tb_error($sformatf("%s: status %08x, brute-force Chase gives %08x (ETA %0d, limits %0d %0d)",
-                         name, status, predicted, in_eta[block], in_change_limit[block],
-                         in_soft_limit[block]));
+      tb_error($sformatf(
+               "%s: status %08x, brute-force Chase gives %08x (ETA %0d, limits %0d %0d)",
+               name,
+               status,
+               predicted,
+               in_eta[block],
+               in_change_limit[block],
+               in_soft_limit[block]
+               ));
     if (info !== (predicted.success ? chase.word[CODE_N-1:PARITY_BITS] :
                   hard[CODE_N-1:PARITY_BITS]))
       tb_error($sformatf("%s: information bits differ from the brute-force Chase decoder", name));
@@ -525,8 +487,13 @@ module rbl_bch_scoreboard
       successes++;
       if (status.vec_index != 0) selected_flips++;
       if (status.fallback || status.reason != REASON_NO_VECTOR || !status.selected)
-        tb_error($sformatf("%s: success with fallback %0d reason %0d selected %0d", name,
-                           status.fallback, status.reason, status.selected));
+        tb_error($sformatf(
+                 "%s: success with fallback %0d reason %0d selected %0d",
+                 name,
+                 status.fallback,
+                 status.reason,
+                 status.selected
+                 ));
       codeword = encode(info);
       changes  = 0;
       soft_sum = 0;
@@ -536,11 +503,23 @@ module rbl_bch_scoreboard
         soft_sum += rel_of(in_rel[block], e);
       end
       if (changes != int'(status.change_count) || soft_sum != int'(status.soft_distance))
-        tb_error($sformatf("%s: re-encoded output changes %0d bits of soft distance %0d, status %0d %0d",
-                           name, changes, soft_sum, status.change_count, status.soft_distance));
+        tb_error($sformatf(
+                 "%s: re-encoded output changes %0d bits of soft distance %0d, status %0d %0d",
+                 name,
+                 changes,
+                 soft_sum,
+                 status.change_count,
+                 status.soft_distance
+                 ));
       if (changes > in_change_limit[block] || soft_sum > in_soft_limit[block])
-        tb_error($sformatf("%s: success with %0d changes and soft distance %0d, limits %0d %0d",
-                           name, changes, soft_sum, in_change_limit[block], in_soft_limit[block]));
+        tb_error($sformatf(
+                 "%s: success with %0d changes and soft distance %0d, limits %0d %0d",
+                 name,
+                 changes,
+                 soft_sum,
+                 in_change_limit[block],
+                 in_soft_limit[block]
+                 ));
     end else begin
       fallbacks++;
       if (!status.fallback) tb_error($sformatf("%s: neither success nor fallback", name));
@@ -549,8 +528,13 @@ module rbl_bch_scoreboard
     end
     if (status.filler !== in_filler[block] || status.len_err !== in_len_err[block]
         || status.zero != '0)
-      tb_error($sformatf("%s: status %08x, filler %0d and len_err %0d sent", name, status,
-                         in_filler[block], in_len_err[block]));
+      tb_error($sformatf(
+               "%s: status %08x, filler %0d and len_err %0d sent",
+               name,
+               status,
+               in_filler[block],
+               in_len_err[block]
+               ));
   endfunction
 
   // ===========================================================================
@@ -563,8 +547,8 @@ module rbl_bch_scoreboard
     status_beat_t status;
     foreach (values[i]) values[i] = 0;
     for (int block = first_counted; block < block_count; block++)
-      if (in_done[block] && in_done_cycle[block] >= count_from && in_done_cycle[block] < cycle)
-        values[CNT_BLOCKS_IN]++;
+    if (in_done[block] && in_done_cycle[block] >= count_from && in_done_cycle[block] < cycle)
+      values[CNT_BLOCKS_IN]++;
     foreach (status_cycle[i]) begin
       if (status_cycle[i] < count_from || status_cycle[i] >= cycle) continue;
       status = exp_status(status_block[i]);
@@ -580,10 +564,9 @@ module rbl_bch_scoreboard
     int count;
     count = 0;
     for (int block = first_counted; block < block_count; block++)
-      if (in_started[block] && in_start_cycle[block] >= count_from && in_start_cycle[block] < cycle)
-        count++;
-    foreach (status_cycle[i]) if (status_cycle[i] >= count_from && status_cycle[i] < cycle) count--;
-    return count;
+    if (in_started[block] && in_start_cycle[block] >= count_from && in_start_cycle[block] < cycle)
+      count++;
+    return count - tb_count_window(status_cycle, count_from, cycle);
   endfunction
 
   // ===========================================================================
@@ -591,10 +574,7 @@ module rbl_bch_scoreboard
   // ===========================================================================
   // Steady-state periods in cycles per codeblock, -1 when too few were seen
   function automatic real output_period(int skip);
-    int spans;
-    spans = status_cycle.size() - 1 - skip;
-    if (spans < 4) return -1.0;
-    return real'(status_cycle[status_cycle.size()-1] - status_cycle[skip]) / real'(spans);
+    return tb_period(status_cycle, skip);
   endfunction
 
   function automatic real input_period(int skip);

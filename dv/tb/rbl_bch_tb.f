@@ -1,4 +1,5 @@
 rbl_tb_pkg.sv
+rbl_tb_check_pkg.sv
 rbl_axis_source.sv
 rbl_axis_sink.sv
 rbl_apb_master.sv

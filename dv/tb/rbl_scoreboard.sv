@@ -6,173 +6,124 @@ module rbl_scoreboard
   import rbl_gf_pkg::*;
   import rbl_types_pkg::*;
   import rbl_tb_pkg::*;
+  import rbl_tb_check_pkg::*;
 #(
   parameter int       FCR        = 0,
   parameter gf_poly_t FIELD_POLY = 9'h11D,
   parameter int       TAG_W      = 8
 ) (
-  input logic             i_clk,
-  input logic             i_rst_n,
-  input int unsigned      i_cycle,
-  input logic             i_tvalid,
-  input logic             i_tready,
-  input logic [15:0]      i_tdata,
-  input logic [TAG_W-1:0] i_tuser,
-  input logic             i_tlast,
-  input logic             i_interp_start,
-  input logic             i_select_done
+  input logic                    i_clk,
+  input logic                    i_rst_n,
+  input int unsigned             i_cycle,
+  input logic                    i_tvalid,
+  input logic                    i_tready,
+  input logic        [     15:0] i_tdata,
+  input logic        [TAG_W-1:0] i_tuser,
+  input logic                    i_tlast,
+  input logic                    i_interp_start,
+  input logic                    i_select_done
 );
 
-  localparam int MISMATCH_PRINT_LIMIT = 12;
+  typedef rbl_tb_beats#(OUT_DATA_W, TAG_W) beats_t;
 
   // ---------------------------------------------------------------------------
   // Expected words
   // ---------------------------------------------------------------------------
-  int    word_count = 0;
-  int    exp_index[$];
-  int    exp_ns[$];
-  int    exp_success[$];
-  int    exp_selected[$];
-  int    exp_vec[$];
+  int word_count = 0;
+  int exp_index[$];
+  int exp_ns[$];
+  int exp_success[$];
+  int exp_selected[$];
+  int exp_vec[$];
   string exp_hard[$];
   string exp_rbar[$];
   string exp_q1[$];
-  int    exp_first_beat[$];
-  int    exp_beat_count[$];
+  int exp_first_beat[$];
+  int exp_beat_count[$];
 
-  logic [15:0]      exp_data[$];
+  logic [15:0] exp_data[$];
   logic [TAG_W-1:0] exp_user[$];
-  logic             exp_last[$];
+  logic exp_last[$];
 
-  int exp_counters[COUNTER_COUNT];
+  int unsigned exp_counters[COUNTER_COUNT];
   bit exp_counters_valid = 1'b0;
 
   function automatic bit load(string path);
-    int    file;
-    int    fields;
-    string line;
+    string records[$];
+    int unsigned counters[$];
     string hard;
     string rbar;
     string q1;
-    int    values[8];
-    logic [15:0] data;
-    logic [TAG_W-1:0] user;
-    int    last;
-    byte   kind;
+    int values[5];
 
-    file = $fopen(path, "r");
-    if (file == 0) begin
-      tb_error($sformatf("cannot open expected file %s", path));
+    if (!beats_t::load(
+        path,
+        COUNTER_COUNT,
+        records,
+        exp_data,
+        exp_user,
+        exp_last,
+        exp_first_beat,
+        exp_beat_count,
+        counters
+      ))
       return 1'b0;
-    end
+    foreach (exp_counters[i]) exp_counters[i] = counters[i];
+    exp_counters_valid = 1'b1;
 
-    forever begin
-      if ($fgets(line, file) == 0) break;
-      if (line.len() == 0 || line.getc(0) == "#" || line.getc(0) == "\n") continue;
-      kind = line.getc(0);
-      case (kind)
-        "W": begin
-          fields = $sscanf(
-              line,
-              "W %d %d %d %d %d %s %s %s",
-              values[0],
-              values[1],
-              values[2],
-              values[3],
-              values[4],
-              hard,
-              rbar,
-              q1
-          );
-          if (fields != 8) begin
-            tb_error($sformatf("malformed W line: %s", line));
-            return 1'b0;
-          end
-          exp_index.push_back(values[0]);
-          exp_ns.push_back(values[1]);
-          exp_success.push_back(values[2]);
-          exp_selected.push_back(values[3]);
-          exp_vec.push_back(values[4]);
-          exp_hard.push_back(hard);
-          exp_rbar.push_back(rbar);
-          exp_q1.push_back(q1);
-          exp_first_beat.push_back(exp_data.size());
-          exp_beat_count.push_back(0);
-          word_count++;
-        end
-        "O": begin
-          fields = $sscanf(line, "O %h %h %d", data, user, last);
-          if (fields != 3 || word_count == 0) begin
-            tb_error($sformatf("malformed O line: %s", line));
-            return 1'b0;
-          end
-          exp_data.push_back(data);
-          exp_user.push_back(user);
-          exp_last.push_back(last != 0);
-          exp_beat_count[word_count-1]++;
-        end
-        "K": begin
-          fields = $sscanf(
-              line,
-              "K %d %d %d %d %d %d",
-              values[0],
-              values[1],
-              values[2],
-              values[3],
-              values[4],
-              values[5]
-          );
-          if (fields != COUNTER_COUNT) begin
-            tb_error($sformatf("malformed K line: %s", line));
-            return 1'b0;
-          end
-          for (int index = 0; index < COUNTER_COUNT; index++) exp_counters[index] = values[index];
-          exp_counters_valid = 1'b1;
-        end
-        default: begin
-          tb_error($sformatf("unknown line in expected file: %s", line));
-          return 1'b0;
-        end
-      endcase
+    foreach (records[i]) begin
+      if ($sscanf(
+          records[i],
+          "W %d %d %d %d %d %s %s %s",
+          values[0],
+          values[1],
+          values[2],
+          values[3],
+          values[4],
+          hard,
+          rbar,
+          q1
+        ) != 8) begin
+        tb_error($sformatf("malformed W line: %s", records[i]));
+        return 1'b0;
+      end
+      exp_index.push_back(values[0]);
+      exp_ns.push_back(values[1]);
+      exp_success.push_back(values[2]);
+      exp_selected.push_back(values[3]);
+      exp_vec.push_back(values[4]);
+      exp_hard.push_back(hard);
+      exp_rbar.push_back(rbar);
+      exp_q1.push_back(q1);
     end
-    $fclose(file);
-
-    if (!exp_counters_valid) tb_error("expected file has no K line");
-    return exp_counters_valid;
+    word_count = records.size();
+    return 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Words with a test vector within t
   // ---------------------------------------------------------------------------
   int correctable_errors[int];
-  int correction_seed  = 0;
-  int correction_hits  = 0;
+  int correction_seed = 0;
+  int correction_hits = 0;
   int correction_total = 0;
 
   function automatic bit load_correctable(string path, int seed);
-    int    file;
-    int    index;
-    int    best;
-    string line;
+    string lines[$];
+    int fields;
+    int index;
+    int best;
 
     correction_seed = seed;
-    file = $fopen(path, "r");
-    if (file == 0) begin
-      tb_error($sformatf("cannot open correction file %s", path));
-      return 1'b0;
-    end
-    forever begin
-      if ($fgets(line, file) == 0) break;
-      if (line.len() == 0 || line.getc(0) == "#" || line.getc(0) == "\n") continue;
-      if ($sscanf(line, "%d %d", index, best) != 2 || index < 0 || index >= word_count
-          || correctable_errors.exists(index)) begin
-        tb_error($sformatf("malformed line in correction file: %s", line));
-        $fclose(file);
+    if (!tb_read_lines(path, "correction", lines)) return 1'b0;
+    foreach (lines[i]) begin
+      fields = $sscanf(lines[i], "%d %d", index, best);
+      if (fields != 2 || index < 0 || index >= word_count || correctable_errors.exists(index)) begin
+        tb_error($sformatf("malformed line in correction file: %s", lines[i]));
         return 1'b0;
       end
       correctable_errors[index] = best;
     end
-    $fclose(file);
     return 1'b1;
   endfunction
 
@@ -193,10 +144,10 @@ module rbl_scoreboard
   // Input side, filled by the stimulus player
   // ---------------------------------------------------------------------------
   logic [TAG_W-1:0] input_tag[$];
-  int unsigned      input_start_cycle[$];
-  int               input_eta[$];
-  int               input_ns[$];
-  int unsigned      input_done_cycle[$];
+  int unsigned input_start_cycle[$];
+  int input_eta[$];
+  int input_ns[$];
+  int unsigned input_done_cycle[$];
 
   task automatic note_frame_start(input logic [TAG_W-1:0] tag, input int eta, input int ns,
                                   input int unsigned cycle);
@@ -220,10 +171,9 @@ module rbl_scoreboard
   // beat of a word cut inside its output has already been compared, and the
   // word is then dropped without its word checks. Pacing and the counter model
   // restart in the first cycle out of reset.
-  int          pace_first    = 0;
-  int unsigned count_from    = 0;
-  int          words_lost    = 0;
-  int          partial_drops = 0;
+  int unsigned count_from = 0;
+  int words_lost = 0;
+  int partial_drops = 0;
 
   task automatic drop_for_reset(input int next_word, input int unsigned first_cycle);
     if (beat_index > 0) partial_drops++;
@@ -233,7 +183,6 @@ module rbl_scoreboard
     seen_data.delete();
     seen_user.delete();
     while (input_done_cycle.size() < next_word) input_done_cycle.push_back(0);
-    pace_first = input_done_cycle.size();
     count_from = first_cycle;
     interp_start_cycle.delete();
   endtask
@@ -241,29 +190,29 @@ module rbl_scoreboard
   // ---------------------------------------------------------------------------
   // Run state
   // ---------------------------------------------------------------------------
-  bit          armed           = 1'b0;
-  int          words_out       = 0;
-  int          beat_index      = 0;
-  int          mismatches      = 0;
-  int          extra_beats     = 0;
+  bit armed = 1'b0;
+  int words_out = 0;
+  int beat_index = 0;
+  int mismatches = 0;
+  int extra_beats = 0;
   int unsigned status_cycle[$];
   status_beat_t status_seen[$];
-  int          latency[$];
-  int          latency_max     = 0;
-  int          exempt_max      = 0;
-  int          latency_limit   = LATENCY_MAX;
-  int          exempt_first    = -1;
-  int          exempt_count    = 0;
+  int latency[$];
+  int latency_max = 0;
+  int exempt_max = 0;
+  int latency_limit = LATENCY_MAX;
+  int exempt_first = -1;
+  int exempt_count = 0;
 
-  logic [15:0]      seen_data[$];
+  logic [15:0] seen_data[$];
   logic [TAG_W-1:0] seen_user[$];
 
   int unsigned interp_start_cycle[$];
-  int          interp_cycles[$];
+  int interp_cycles[$];
 
   task automatic clear();
-    armed = 1'b0;
-    words_out = 0;
+    armed      = 1'b0;
+    words_out  = 0;
     beat_index = 0;
     seen_data.delete();
     seen_user.delete();
@@ -295,13 +244,6 @@ module rbl_scoreboard
     exempt_count = count;
   endtask
 
-  function automatic void mismatch(string text);
-    mismatches++;
-    if (mismatches <= MISMATCH_PRINT_LIMIT) $display("MISMATCH %0t: %s", $time, text);
-    if (mismatches == MISMATCH_PRINT_LIMIT)
-      $display("MISMATCH further mismatches are counted only");
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Beat comparison
   // ---------------------------------------------------------------------------
@@ -315,59 +257,28 @@ module rbl_scoreboard
   end
 
   function automatic void take_beat();
-    int position;
     if (words_out >= word_count) begin
       extra_beats++;
       if (extra_beats == 1)
-        tb_error($sformatf("beat %04x/%02x/%0d after the last word", i_tdata, i_tuser, i_tlast));
+        tb_error({"beat ", beats_t::text(i_tdata, i_tuser, i_tlast), " after the last word"});
       return;
     end
 
-    position = exp_first_beat[words_out] + beat_index;
-    if (beat_index >= exp_beat_count[words_out]) begin
-      mismatch($sformatf(
-               "word %0d beat %0d: no beat expected, seen %04x/%02x/%0d",
-               exp_index[words_out],
-               beat_index,
-               i_tdata,
-               i_tuser,
-               i_tlast
-               ));
-    end else if (i_tdata != exp_data[position] || i_tuser != exp_user[position]
-                 || i_tlast != exp_last[position]) begin
-      mismatch($sformatf(
-               "word %0d beat %0d: expected %04x/%02x/%0d, seen %04x/%02x/%0d",
-               exp_index[words_out],
-               beat_index,
-               exp_data[position],
-               exp_user[position],
-               exp_last[position],
-               i_tdata,
-               i_tuser,
-               i_tlast
-               ));
-    end
-
+    beats_t::compare($sformatf("word %0d", exp_index[words_out]), beat_index,
+                     exp_first_beat[words_out], exp_beat_count[words_out], exp_data, exp_user,
+                     exp_last, i_tdata, i_tuser, i_tlast, mismatches);
     seen_data.push_back(i_tdata);
     seen_user.push_back(i_tuser);
     beat_index++;
+    if (!i_tlast) return;
 
-    if (i_tlast) begin
-      status_cycle.push_back(i_cycle);
-      status_seen.push_back(status_beat_t'(i_tdata));
-      if (beat_index < exp_beat_count[words_out])
-        mismatch($sformatf(
-                 "word %0d: %0d beats, expected %0d",
-                 exp_index[words_out],
-                 beat_index,
-                 exp_beat_count[words_out]
-                 ));
-      check_word(words_out);
-      words_out++;
-      beat_index = 0;
-      seen_data.delete();
-      seen_user.delete();
-    end
+    status_cycle.push_back(i_cycle);
+    status_seen.push_back(status_beat_t'(i_tdata));
+    check_word(words_out);
+    words_out++;
+    beat_index = 0;
+    seen_data.delete();
+    seen_user.delete();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -375,18 +286,18 @@ module rbl_scoreboard
   // ---------------------------------------------------------------------------
   function automatic void check_word(int word);
     status_beat_t status;
-    byte_queue_t  symbols;
-    byte_queue_t  hard;
-    byte_queue_t  rbar;
-    byte_queue_t  q1;
-    int           ns;
-    int           symbol_count;
-    int           changed;
-    int           wait_cycles;
-    int           e;
-    bit           in_rbar;
-    bit           is_root;
-    string        name;
+    byte_queue_t symbols;
+    byte_queue_t hard;
+    byte_queue_t rbar;
+    byte_queue_t q1;
+    int ns;
+    int symbol_count;
+    int changed;
+    int wait_cycles;
+    int e;
+    bit in_rbar;
+    bit is_root;
+    string name;
 
     name         = $sformatf("word %0d", exp_index[word]);
     ns           = exp_ns[word];
@@ -397,13 +308,7 @@ module rbl_scoreboard
     if (word >= input_tag.size()) begin
       tb_error($sformatf("%s left before its first beat went in", name));
     end else begin
-      foreach (seen_user[i]) begin
-        if (seen_user[i] != input_tag[word]) begin
-          tb_error($sformatf(
-                   "%s beat %0d: tag %02x, sent as %02x", name, i, seen_user[i], input_tag[word]));
-          break;
-        end
-      end
+      beats_t::check_tags(name, seen_user, input_tag[word]);
       if (input_ns[word] != ns)
         tb_error($sformatf("%s: N_s %0d in stimulus, %0d expected", name, input_ns[word], ns));
     end
@@ -417,9 +322,7 @@ module rbl_scoreboard
       if (word >= exempt_first && word < exempt_first + exempt_count) begin
         if (wait_cycles > exempt_max) exempt_max = wait_cycles;
       end else begin
-        if (wait_cycles > latency_max) latency_max = wait_cycles;
-        if (latency_limit > 0 && wait_cycles > latency_limit)
-          tb_error($sformatf("%s latency %0d cycles, bound %0d", name, wait_cycles, latency_limit));
+        tb_check_latency(name, wait_cycles, latency_limit, latency_max);
       end
     end
 
@@ -428,16 +331,16 @@ module rbl_scoreboard
     // status against the W line
     if (status.success != exp_success[word][0] || status.selected != exp_selected[word][0]
         || (exp_selected[word] != 0 && status.vec_index != vec_t'(exp_vec[word])))
-      mismatch($sformatf(
-               "%s status: expected success %0d selected %0d vector %0d, seen %0d %0d %0d",
-               name,
-               exp_success[word],
-               exp_selected[word],
-               exp_vec[word],
-               status.success,
-               status.selected,
-               status.vec_index
-               ));
+      tb_mismatch(mismatches, $sformatf(
+                  "%s status: expected success %0d selected %0d vector %0d, seen %0d %0d %0d",
+                  name,
+                  exp_success[word],
+                  exp_selected[word],
+                  exp_vec[word],
+                  status.success,
+                  status.selected,
+                  status.vec_index
+                  ));
 
     if (symbol_count != ns) begin
       tb_error($sformatf("%s has %0d symbol beats, N_s is %0d", name, symbol_count, ns));
@@ -519,24 +422,19 @@ module rbl_scoreboard
     foreach (input_done_cycle[i]) if (input_done_cycle[i] <= cycle) last_in = input_done_cycle[i];
     foreach (status_cycle[i]) if (status_cycle[i] <= cycle) last_out = status_cycle[i];
     return $sformatf(
-        "last completing beat in cycle %0d, last status beat in cycle %0d", last_in, last_out
+      "last completing beat in cycle %0d, last status beat in cycle %0d", last_in, last_out
     );
   endfunction
 
   function automatic int words_in_flight(int unsigned cycle);
-    int count;
-    count = 0;
-    foreach (input_start_cycle[i])
-      if (input_start_cycle[i] < cycle && input_start_cycle[i] >= count_from) count++;
-    foreach (status_cycle[i]) if (status_cycle[i] < cycle && status_cycle[i] >= count_from) count--;
-    return count;
+    return tb_count_window(input_start_cycle, count_from, cycle) -
+      tb_count_window(status_cycle, count_from, cycle);
   endfunction
 
   function automatic void counters_before(int unsigned cycle,
                                           output int unsigned values[COUNTER_COUNT]);
     foreach (values[i]) values[i] = 0;
-    foreach (input_done_cycle[i])
-      if (input_done_cycle[i] < cycle && input_done_cycle[i] >= count_from) values[CNT_FRAMES_IN]++;
+    values[CNT_FRAMES_IN] = tb_count_window(input_done_cycle, count_from, cycle);
     foreach (status_cycle[i]) begin
       if (status_cycle[i] >= cycle) break;
       if (status_cycle[i] < count_from) continue;
@@ -554,10 +452,7 @@ module rbl_scoreboard
   // Returns the steady-state output period in cycles per word, or -1 when too
   // few words were seen to measure it.
   function automatic real throughput(int skip);
-    int spans;
-    spans = status_cycle.size() - 1 - skip;
-    if (spans < 4) return -1.0;
-    return real'(status_cycle[status_cycle.size()-1] - status_cycle[skip]) / real'(spans);
+    return tb_period(status_cycle, skip);
   endfunction
 
   function automatic bit error_free(int word);
