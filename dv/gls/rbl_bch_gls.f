@@ -3,5 +3,6 @@ rbl_gls_pkg.sv
 ../tb/rbl_axis_source.sv
 ../tb/rbl_axis_sink.sv
 ../tb/rbl_apb_master.sv
-rbl_gls_port_check.sv
+../tb/rbl_tb_clock.sv
+../tb/rbl_tb_port_check.sv
 rbl_bch_gls_tb.sv

@@ -7,54 +7,33 @@
 module rbl_bch_gls_tb;
 
   import rbl_gls_pkg::*;
+  import rbl_gls_const_pkg::*;
 
-  // ---------------------------------------------------------------------------
-  // Interface constants
-  // ---------------------------------------------------------------------------
-  localparam real CLOCK_HALF_NS = 6.25;
-
-  localparam int IN_DATA_W  = 40;
-  localparam int OUT_DATA_W = 32;
-  localparam int TAG_W      = 8;
-  localparam int ADDR_W     = 12;
-  localparam int DATA_W     = 32;
-  localparam int BEAT_W     = OUT_DATA_W + TAG_W + 1;
-
-  localparam int ETA_RESET          = 4;
-  localparam int CHANGE_LIMIT_RESET = 5;
-  localparam int SOFT_LIMIT_RESET   = 44;
-  localparam int BLOCK_PERIOD       = 256;
-
-  localparam logic [DATA_W-1:0] BUILD_CODE_VALUE = 32'h4304_383F;
-
-  localparam logic [ADDR_W-1:0] REG_ETA          = 12'h000;
-  localparam logic [ADDR_W-1:0] REG_CHANGE_LIMIT = 12'h004;
-  localparam logic [ADDR_W-1:0] REG_SOFT_LIMIT   = 12'h008;
-  localparam logic [ADDR_W-1:0] REG_STATUS       = 12'h010;
-  localparam logic [ADDR_W-1:0] REG_BUILD_CODE   = 12'h014;
-  localparam logic [ADDR_W-1:0] REG_COUNT_BASE   = 12'h020;
-
+  localparam int TAG_W         = 8;
+  localparam int BEAT_W        = OUT_DATA_W + TAG_W + 1;
   localparam int SETTING_COUNT = 3;
-  localparam int COUNTER_COUNT = 6;
   localparam int ITEM_MAX      = 4096;
   localparam int BEAT_MAX      = 4096;
   localparam int GAP_MAX       = 4;
+
+  localparam int ETA_RESET          = ETA_MAX;
+  localparam int CHANGE_LIMIT_RESET = CHANGE_LIMIT_MAX;
+
+  localparam logic [APB_DATA_W-1:0] BUILD_CODE_VALUE =
+      APB_DATA_W'(CODE_N) | (APB_DATA_W'(CODE_K) << 8) | (APB_DATA_W'(ETA_MAX) << 16)
+      | (APB_DATA_W'(BCH_FIELD_POLY & 'h7F) << 24);
 
   // ---------------------------------------------------------------------------
   // Clock, cycle count and reset
   // ---------------------------------------------------------------------------
   logic        clk;
-  logic        rst_n;
+  logic        rst_n = 1'b0;
   int unsigned cycle;
 
-  initial begin
-    clk   = 1'b0;
-    rst_n = 1'b0;
-    cycle = 0;
-    forever #(CLOCK_HALF_NS) clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
+  rbl_tb_clock u_clock (
+    .o_clk   (clk),
+    .o_cycle (cycle)
+  );
 
   // ---------------------------------------------------------------------------
   // Netlist
@@ -72,11 +51,11 @@ module rbl_bch_gls_tb;
   logic                  psel;
   logic                  penable;
   logic                  pwrite;
-  logic [ADDR_W-1:0]     paddr;
-  logic [DATA_W-1:0]     pwdata;
-  logic [DATA_W/8-1:0]   pstrb;
-  logic [2:0]            pprot;
-  logic [DATA_W-1:0]     prdata;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_STRB_W-1:0] pstrb;
+  logic [APB_PROT_W-1:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
   logic                  pready;
   logic                  pslverr;
 
@@ -136,8 +115,8 @@ module rbl_bch_gls_tb;
   );
 
   rbl_apb_master #(
-    .ADDR_W       (ADDR_W),
-    .DATA_W       (DATA_W),
+    .ADDR_W       (APB_ADDR_W),
+    .DATA_W       (APB_DATA_W),
     .UNKNOWN_IDLE (1'b0)
   ) u_apb (
     .i_clk     (clk),
@@ -304,26 +283,30 @@ module rbl_bch_gls_tb;
   // ---------------------------------------------------------------------------
   // Control outputs, reset and watchdog
   // ---------------------------------------------------------------------------
-  // Control outputs are checked from the first cycle with i_rst_n high
+  // Control outputs are checked from the first cycle with i_rst_n high. A
+  // codeblock is owed once its last beat has gone in.
   bit   control_armed = 1'b0;
+  logic busy;
   logic stop;
 
-  rbl_gls_port_check #(
-    .WATCHDOG   (8 * BLOCK_PERIOD),
-    .MAX_CYCLES (20_000)
+  assign busy = s_tvalid === 1'b1 || blocks_in > blocks_out;
+
+  rbl_tb_port_check #(
+    .WATCHDOG           (8 * WORD_PERIOD),
+    .MAX_CYCLES         (20_000),
+    .READY_AT_RESET_END (1'b1)
   ) u_port_check (
     .i_clk      (clk),
     .i_rst_n    (rst_n),
     .i_cycle    (cycle),
     .i_armed    (control_armed),
     .i_done     (finished),
+    .i_busy     (busy),
     .i_s_tvalid (s_tvalid),
     .i_s_tready (s_tready),
     .i_m_tvalid (m_tvalid),
     .i_m_tready (m_tready),
     .i_m_tlast  (m_tlast),
-    .i_psel     (psel),
-    .i_penable  (penable),
     .i_pready   (pready),
     .i_pslverr  (pslverr),
     .o_stop     (stop)
@@ -371,9 +354,9 @@ module rbl_bch_gls_tb;
   // ---------------------------------------------------------------------------
   // Register access
   // ---------------------------------------------------------------------------
-  task automatic reg_expect(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] value,
+  task automatic reg_expect(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] value,
                             input string name, output bit equal);
-    logic [DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] data;
     logic              failed;
     int                unknown_count;
     u_apb.read(addr, data, failed);
@@ -385,13 +368,13 @@ module rbl_bch_gls_tb;
                       data, failed, value, unknown_count));
   endtask
 
-  task automatic reg_check(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] value,
+  task automatic reg_check(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] value,
                            input string name);
     bit equal;
     reg_expect(addr, value, name, equal);
   endtask
 
-  task automatic reg_write(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] value,
+  task automatic reg_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] value,
                            input string name);
     logic failed;
     u_apb.write(addr, value, '1, failed);
@@ -427,7 +410,7 @@ module rbl_bch_gls_tb;
     reg_check(REG_SOFT_LIMIT, 32'(SOFT_LIMIT_RESET), "SOFT_LIMIT after reset");
     reg_check(REG_BUILD_CODE, BUILD_CODE_VALUE, "BUILD_CODE");
     for (int index = 0; index < COUNTER_COUNT; index++)
-      reg_check(REG_COUNT_BASE + ADDR_W'(4 * index), 32'h0, "counter after reset");
+      reg_check(REG_COUNT_BASE + APB_ADDR_W'(4 * index), 32'h0, "counter after reset");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -447,9 +430,9 @@ module rbl_bch_gls_tb;
       if (item_is_setting[index]) begin
         for (int setting = 0; setting < SETTING_COUNT; setting++) begin
           if (item_setting[index][setting] != current[setting]) begin
-            reg_write(REG_ETA + ADDR_W'(4 * setting), 32'(item_setting[index][setting]),
+            reg_write(REG_ETA + APB_ADDR_W'(4 * setting), 32'(item_setting[index][setting]),
                       "setting from stimulus");
-            reg_check(REG_ETA + ADDR_W'(4 * setting), 32'(item_setting[index][setting]),
+            reg_check(REG_ETA + APB_ADDR_W'(4 * setting), 32'(item_setting[index][setting]),
                       "setting read back");
             current[setting] = item_setting[index][setting];
           end
@@ -467,7 +450,7 @@ module rbl_bch_gls_tb;
     #1;
 
     for (int index = 0; index < COUNTER_COUNT; index++) begin
-      reg_expect(REG_COUNT_BASE + ADDR_W'(4 * index), 32'(exp_counter[index]), "counter", equal);
+      reg_expect(REG_COUNT_BASE + APB_ADDR_W'(4 * index), 32'(exp_counter[index]), "counter", equal);
       counters_equal += equal;
     end
     reg_check(REG_STATUS, 32'h1, "STATUS at the end");

@@ -6,51 +6,29 @@
 
 module rbl_gls_tb;
 
-  // ---------------------------------------------------------------------------
-  // Build and interface constants
-  // ---------------------------------------------------------------------------
-  localparam real CLOCK_HALF_NS = 6.25;
+  import rbl_gls_pkg::*;
+  import rbl_gls_const_pkg::*;
 
-  localparam int IN_DATA_W  = 40;
-  localparam int OUT_DATA_W = 16;
+  // The netlist keeps the default FCR, FIELD_POLY and TAG_W of rbl_lcc_255_239
+  localparam int FCR        = 0;
+  localparam int FIELD_POLY = 'h11D;
   localparam int TAG_W      = 8;
-  localparam int ADDR_W     = 12;
-  localparam int DATA_W     = 32;
 
-  localparam int NSYM        = 16;
-  localparam int ETA_MAX     = 3;
-  localparam int FCR         = 0;
-  localparam int FIELD_POLY  = 'h11D;
-  localparam int WORD_PERIOD = 384;
-
-  localparam logic [ADDR_W-1:0] REG_ETA         = 12'h000;
-  localparam logic [ADDR_W-1:0] REG_NS          = 12'h004;
-  localparam logic [ADDR_W-1:0] REG_STATUS      = 12'h00C;
-  localparam logic [ADDR_W-1:0] REG_BUILD_CODE  = 12'h010;
-  localparam logic [ADDR_W-1:0] REG_BUILD_FIELD = 12'h014;
-  localparam logic [ADDR_W-1:0] REG_COUNT_BASE  = 12'h020;
-
-  localparam int COUNTER_COUNT = 6;
-  localparam int ITEM_MAX      = 16384;
-  localparam int BEAT_MAX      = 16384;
-  localparam int LINE_MAX      = 2048;
-  localparam int GAP_MAX       = 4;
+  localparam int ITEM_MAX = 16384;
+  localparam int BEAT_MAX = 16384;
+  localparam int GAP_MAX  = 4;
 
   // ---------------------------------------------------------------------------
   // Clock, cycle count and reset
   // ---------------------------------------------------------------------------
   logic        clk;
-  logic        rst_n;
+  logic        rst_n = 1'b0;
   int unsigned cycle;
 
-  initial begin
-    clk   = 1'b0;
-    rst_n = 1'b0;
-    cycle = 0;
-    forever #(CLOCK_HALF_NS) clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
+  rbl_tb_clock u_clock (
+    .o_clk   (clk),
+    .o_cycle (cycle)
+  );
 
   // ---------------------------------------------------------------------------
   // Netlist
@@ -68,11 +46,11 @@ module rbl_gls_tb;
   logic                  psel;
   logic                  penable;
   logic                  pwrite;
-  logic [ADDR_W-1:0]     paddr;
-  logic [DATA_W-1:0]     pwdata;
-  logic [DATA_W/8-1:0]   pstrb;
-  logic [2:0]            pprot;
-  logic [DATA_W-1:0]     prdata;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_STRB_W-1:0] pstrb;
+  logic [APB_PROT_W-1:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
   logic                  pready;
   logic                  pslverr;
 
@@ -132,8 +110,8 @@ module rbl_gls_tb;
   );
 
   rbl_apb_master #(
-    .ADDR_W       (ADDR_W),
-    .DATA_W       (DATA_W),
+    .ADDR_W       (APB_ADDR_W),
+    .DATA_W       (APB_DATA_W),
     .UNKNOWN_IDLE (1'b0)
   ) u_apb (
     .i_clk     (clk),
@@ -159,8 +137,6 @@ module rbl_gls_tb;
   int    reset_cycles = 16;
   int    sink_pct     = 75;
   int    src_gap_pct  = 10;
-  int    watchdog     = 4 * WORD_PERIOD;
-  int    max_cycles   = 100_000;
   int    drain_cycles = WORD_PERIOD;
 
   // ---------------------------------------------------------------------------
@@ -186,7 +162,6 @@ module rbl_gls_tb;
   // ---------------------------------------------------------------------------
   // Pass 1 starts from the unknown state and pass 2 follows a second reset.
   // Both must be bit-exact, and an unknown bit counts as wrong.
-  int unsigned errors       = 0;
   int          pass         = 0;
   int unsigned beats_seen   = 0;
   int unsigned words_in     = 0;
@@ -200,15 +175,12 @@ module rbl_gls_tb;
   bit          finished     = 1'b0;
 
   task automatic error(input string text);
-    errors++;
-    $display("ERROR cycle %0d: %0s", cycle, text);
+    tb_error($sformatf("cycle %0d: %0s", cycle, text));
   endtask
 
   task automatic finish_test();
-    int unsigned total;
     if (finished) return;
     finished = 1'b1;
-    total    = errors + rbl_gls_pkg::tb_error_count;
     if (pass == 1) begin
       first_words = words_out;
       first_exact = words_exact;
@@ -218,8 +190,8 @@ module rbl_gls_tb;
     $display("gls: pass 2 after reset: %0d of %0d words checked bit-exact, %0d beats",
              pass == 2 ? words_exact : 0, word_count, pass == 2 ? beats_seen : 0);
     $display("gls: %0d unknown bits in outputs and register reads", unknown_bits);
-    $display("gls: %0d cycles, %0d errors", cycle, total);
-    if (total == 0 && pass == 2 && words_exact == word_count && first_words == word_count
+    $display("gls: %0d cycles, %0d errors", cycle, tb_error_count);
+    if (tb_error_count == 0 && pass == 2 && words_exact == word_count && first_words == word_count
         && first_exact == word_count && word_count > 0) begin
       $display("TEST PASSED");
       $finish;
@@ -240,22 +212,15 @@ module rbl_gls_tb;
     int                    last;
     logic [IN_DATA_W-1:0]  data;
     logic [TAG_W-1:0]      user;
-    logic [8*LINE_MAX-1:0] line;
+    gls_line_t             line;
     logic [7:0]            head;
 
     ok   = 1'b0;
-    file = $fopen(path, "r");
-    if (file == 0) begin
-      error($sformatf("cannot open stimulus file %0s", path));
-      return;
-    end
-    while ($fgets(line, file) != 0) begin
-      if (line[8*LINE_MAX-1-:8] != 8'd0) begin
-        error($sformatf("line longer than %0d characters in %0s", LINE_MAX - 1, path));
-        return;
-      end
-      head = first_char(line);
-      if (head == "#" || head == 0) continue;
+    file = open_read(path);
+    if (file == 0) return;
+    forever begin
+      read_line(file, path, line, head);
+      if (head == 8'd0) break;
       if (item_count == ITEM_MAX) begin
         error("stimulus file too long");
         return;
@@ -280,7 +245,7 @@ module rbl_gls_tb;
       item_count++;
     end
     $fclose(file);
-    ok = (errors == 0);
+    ok = (tb_error_count == 0);
   endtask
 
   task automatic load_expected(input string path, output bit ok);
@@ -289,22 +254,15 @@ module rbl_gls_tb;
     int                    last;
     logic [OUT_DATA_W-1:0] data;
     logic [TAG_W-1:0]      user;
-    logic [8*LINE_MAX-1:0] line;
+    gls_line_t             line;
     logic [7:0]            head;
 
     ok   = 1'b0;
-    file = $fopen(path, "r");
-    if (file == 0) begin
-      error($sformatf("cannot open expected file %0s", path));
-      return;
-    end
-    while ($fgets(line, file) != 0) begin
-      if (line[8*LINE_MAX-1-:8] != 8'd0) begin
-        error($sformatf("line longer than %0d characters in %0s", LINE_MAX - 1, path));
-        return;
-      end
-      head = first_char(line);
-      if (head == "#" || head == 0) continue;
+    file = open_read(path);
+    if (file == 0) return;
+    forever begin
+      read_line(file, path, line, head);
+      if (head == 8'd0) break;
       if (head == "W") begin
         word_count++;
       end else if (head == "O") begin
@@ -330,52 +288,45 @@ module rbl_gls_tb;
     $fclose(file);
     if (!exp_counters_seen) error("expected file holds no counter line");
     if (word_count == 0) error("expected file holds no words");
-    ok = (errors == 0);
+    ok = (tb_error_count == 0);
   endtask
 
-  // $fgets fills the vector from the right, so the first character is the
-  // highest nonzero byte.
-  function automatic logic [7:0] first_char(input logic [8*LINE_MAX-1:0] line);
-    first_char = 8'd0;
-    for (int index = LINE_MAX - 1; index >= 0; index--) begin
-      if (line[8*index+:8] != 8'd0) begin
-        first_char = line[8*index+:8];
-        break;
-      end
-    end
-    if (first_char == "\n") first_char = 8'd0;
-  endfunction
-
   // ---------------------------------------------------------------------------
-  // Unknown control outputs
+  // Control outputs, reset and watchdog
   // ---------------------------------------------------------------------------
-  // Checked at every falling edge from the first cycle with i_rst_n high to
-  // the end of the run. The first unknown value ends the test.
-  bit          control_armed = 1'b0;
-  int unsigned reset_edges   = 0;
+  // Control outputs are checked from the first cycle with i_rst_n high, and
+  // the first unknown value ends the run. A word is owed once its last beat
+  // has gone in.
+  bit   control_armed = 1'b0;
+  logic busy;
+  logic stop;
 
-  function automatic bit unknown(input logic value);
-    unknown = (value !== 1'b0 && value !== 1'b1);
-  endfunction
+  assign busy = s_tvalid === 1'b1 || words_in > words_out;
 
-  always @(posedge clk) if (rst_n === 1'b0) reset_edges <= reset_edges + 1;
+  rbl_tb_port_check #(
+    .WATCHDOG   (4 * WORD_PERIOD),
+    .MAX_CYCLES (100_000)
+  ) u_port_check (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_cycle    (cycle),
+    .i_armed    (control_armed),
+    .i_done     (finished),
+    .i_busy     (busy),
+    .i_s_tvalid (s_tvalid),
+    .i_s_tready (s_tready),
+    .i_m_tvalid (m_tvalid),
+    .i_m_tready (m_tready),
+    .i_m_tlast  (m_tlast),
+    .i_pready   (pready),
+    .i_pslverr  (pslverr),
+    .o_stop     (stop)
+  );
 
-  always @(negedge clk) begin
-    if (control_armed && !finished) begin
-      if (unknown(s_tready) || unknown(m_tvalid) || unknown(m_tlast) || unknown(pready)
-          || unknown(pslverr)) begin
-        error($sformatf("unknown control output: tready %b tvalid %b tlast %b pready %b pslverr %b",
-                        s_tready, m_tvalid, m_tlast, pready, pslverr));
-        finish_test();
-      end
-    end
-
-    // no transfer offered in reset once a reset edge has been seen
-    if (rst_n === 1'b0 && reset_edges > 0) begin
-      if (s_tready !== 1'b0) error($sformatf("o_s_axis_tready is %b in reset", s_tready));
-      if (m_tvalid !== 1'b0) error($sformatf("o_m_axis_tvalid is %b in reset", m_tvalid));
-      if (pready !== 1'b0) error($sformatf("o_pready is %b in reset", pready));
-    end
+  always @(posedge stop) begin
+    $display("gls: stopped in %0s, %0d of %0d words out", u_port_check.stop_reason, words_out,
+             word_count);
+    finish_test();
   end
 
   // ---------------------------------------------------------------------------
@@ -383,12 +334,12 @@ module rbl_gls_tb;
   // ---------------------------------------------------------------------------
   // Counts the bits of actual that differ from expected, unknown bits
   // included, and the unknown bits alone for the report.
-  task automatic compare_bits(input logic [DATA_W-1:0] actual,
-                              input logic [DATA_W-1:0] expected, output int wrong,
+  task automatic compare_bits(input logic [APB_DATA_W-1:0] actual,
+                              input logic [APB_DATA_W-1:0] expected, output int wrong,
                               output int unknown_count);
     wrong         = 0;
     unknown_count = 0;
-    for (int bit_index = 0; bit_index < DATA_W; bit_index++) begin
+    for (int bit_index = 0; bit_index < APB_DATA_W; bit_index++) begin
       if (unknown(actual[bit_index])) unknown_count++;
       if (actual[bit_index] !== expected[bit_index]) wrong++;
     end
@@ -401,8 +352,8 @@ module rbl_gls_tb;
       if (beats_seen >= exp_count) begin
         error($sformatf("extra output beat %h/%h/%b", m_tdata, m_tuser, m_tlast));
       end else begin
-        compare_bits(DATA_W'({m_tdata, m_tuser}),
-                     DATA_W'({exp_data[beats_seen], exp_user[beats_seen]}), wrong, unknown_count);
+        compare_bits(APB_DATA_W'({m_tdata, m_tuser}),
+                     APB_DATA_W'({exp_data[beats_seen], exp_user[beats_seen]}), wrong, unknown_count);
         if (m_tlast !== exp_last[beats_seen]) wrong++;
         if (wrong > 0)
           error($sformatf("word %0d beat %0d is %h/%h/%b, expected %h/%h/%b", words_out,
@@ -426,37 +377,14 @@ module rbl_gls_tb;
   end
 
   // ---------------------------------------------------------------------------
-  // Watchdog
-  // ---------------------------------------------------------------------------
-  int unsigned last_progress = 0;
-
-  always @(negedge clk) begin
-    if (!finished) begin
-      if (rst_n !== 1'b1 || (s_tvalid && s_tready === 1'b1) || (m_tvalid === 1'b1 && m_tready)
-          || (psel && penable)) begin
-        last_progress = cycle;
-      end else if (cycle - last_progress > watchdog) begin
-        error($sformatf("watchdog: no transfer for %0d cycles, %0d of %0d words out", watchdog,
-                        words_out, word_count));
-        finish_test();
-      end
-      if (cycle > max_cycles) begin
-        error($sformatf("watchdog: run longer than %0d cycles, %0d of %0d words out", max_cycles,
-                        words_out, word_count));
-        finish_test();
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Register access
   // ---------------------------------------------------------------------------
-  task automatic reg_expect(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] value,
-                            input string name);
-    logic [DATA_W-1:0] data;
-    logic              failed;
-    int                wrong;
-    int                unknown_count;
+  task automatic reg_expect(input logic [APB_ADDR_W-1:0] addr,
+                            input logic [APB_DATA_W-1:0] value, input string name);
+    logic [APB_DATA_W-1:0] data;
+    logic                  failed;
+    int                    wrong;
+    int                    unknown_count;
     u_apb.read(addr, data, failed);
     compare_bits(data, value, wrong, unknown_count);
     unknown_bits += unknown_count;
@@ -467,8 +395,8 @@ module rbl_gls_tb;
                       value));
   endtask
 
-  task automatic reg_write(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] value,
-                           input string name);
+  task automatic reg_write(input logic [APB_ADDR_W-1:0] addr,
+                           input logic [APB_DATA_W-1:0] value, input string name);
     logic failed;
     u_apb.write(addr, value, '1, failed);
     if (failed !== 1'b0) error($sformatf("%0s: write %h = %h gave error %b", name, addr, value, failed));
@@ -481,8 +409,7 @@ module rbl_gls_tb;
   // taken. Both are withdrawn at the drive point in which i_rst_n rises, so the
   // next access has its access phase in the first cycle out of reset.
   task automatic apply_reset(input int cycles);
-    rst_n       = 1'b0;
-    reset_edges = 0;
+    rst_n = 1'b0;
     u_source.offer({IN_DATA_W{1'b1}}, '1, 1'b0);
     u_apb.hold_write(REG_ETA, 32'h0);
     repeat (cycles) begin
@@ -534,7 +461,7 @@ module rbl_gls_tb;
     #1;
 
     for (int index = 0; index < COUNTER_COUNT; index++)
-      reg_expect(REG_COUNT_BASE + ADDR_W'(4 * index), 32'(exp_counter[index]), "counter");
+      reg_expect(REG_COUNT_BASE + APB_ADDR_W'(4 * index), 32'(exp_counter[index]), "counter");
     reg_expect(REG_STATUS, 32'h1, "STATUS at the end");
     $display("gls: pass %0d ends in cycle %0d, %0d of %0d words bit-exact", number, cycle,
              words_exact, word_count);
@@ -552,9 +479,7 @@ module rbl_gls_tb;
     void'($value$plusargs("reset_cycles=%d", reset_cycles));
     void'($value$plusargs("sink_pct=%d", sink_pct));
     void'($value$plusargs("src_gap_pct=%d", src_gap_pct));
-    void'($value$plusargs("watchdog=%d", watchdog));
-    void'($value$plusargs("max_cycles=%d", max_cycles));
-    if (errors > 0) finish_test();
+    if (tb_error_count > 0) finish_test();
     load_stim(stim_path, ok);
     if (ok) load_expected(exp_path, ok);
     if (!ok) finish_test();

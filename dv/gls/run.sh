@@ -30,7 +30,7 @@ models=("$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v"
 for model in "${models[@]}"; do
   [ -f "$model" ] || fail "PDK model $model not found"
 done
-for tool in iverilog vvp "$python"; do
+for tool in iverilog vvp slang "$python"; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
 
@@ -53,6 +53,18 @@ mkdir -p "$out" || fail "cannot create $out"
   || fail "the model did not write the files of $case_name"
 
 # -----------------------------------------------------------------------------
+# Constants of the RTL and testbench packages
+# -----------------------------------------------------------------------------
+"$python" "$root/dv/gls/gls_constants.py" --out "$out/rbl_gls_const_pkg.sv" \
+  --name rbl_gls_const_pkg --package rbl_types_pkg --package rbl_tb_pkg \
+  "$root/rtl/rbl_gf_pkg.sv" "$root/rtl/rbl_types_pkg.sv" "$root/dv/tb/rbl_tb_pkg.sv" \
+  || fail "the package constants could not be read"
+
+# Icarus reads command files ahead of the other sources, so the package that
+# the testbench imports is given in a command file of its own.
+echo "$out/rbl_gls_const_pkg.sv" > "$out/rbl_gls_const.f"
+
+# -----------------------------------------------------------------------------
 # Compile
 # -----------------------------------------------------------------------------
 # FUNCTIONAL selects the macro model without timing checks. The cell models
@@ -60,7 +72,7 @@ mkdir -p "$out" || fail "cannot create $out"
 # so those lines are kept out of the console.
 cd "$root/dv/gls" || fail "dv/gls not found"
 iverilog -g2012 -gno-specify -DFUNCTIONAL -s rbl_gls_tb -o "$out/rbl_gls.vvp" \
-  -f rbl_gls.f "$netlist" "${models[@]}" > "$out/compile.log" 2>&1
+  -f "$out/rbl_gls_const.f" -f rbl_gls.f "$netlist" "${models[@]}" > "$out/compile.log" 2>&1
 status=$?
 grep -v "sorry: ifnone with an edge-sensitive path" "$out/compile.log"
 [ $status -eq 0 ] || fail "iverilog failed, see $out/compile.log"

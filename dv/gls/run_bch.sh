@@ -21,7 +21,7 @@ python=${PYTHON:-python3}
 # -----------------------------------------------------------------------------
 # Tools, cell models and netlist
 # -----------------------------------------------------------------------------
-for tool in iverilog vvp "$python"; do
+for tool in iverilog vvp slang "$python"; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
 [ -n "${PDK_ROOT:-}" ] || fail "PDK_ROOT is not set"
@@ -44,11 +44,20 @@ mkdir -p "$out" || fail "cannot create $out"
 "$python" "$root/dv/model/bch_gen.py" --case "$root/dv/tests/cases/$case_name.json" \
   --out "$out/$case_name" || fail "the model did not write the files of $case_name"
 
+"$python" "$root/dv/gls/gls_constants.py" --out "$out/rbl_gls_const_pkg.sv" \
+  --name rbl_gls_const_pkg --package rbl_bch_pkg "$root/rtl/rbl_gf_pkg.sv" \
+  "$root/rtl/rbl_bch_pkg.sv" || fail "the package constants could not be read"
+
+# Icarus reads command files ahead of the other sources, so the package that
+# the testbench imports is given in a command file of its own.
+echo "$out/rbl_gls_const_pkg.sv" > "$out/rbl_gls_const.f"
+
 # Each edge-sensitive ifnone path of the cell models prints a warning that
 # -gno-specify makes moot, so those lines stay in the log only.
 cd "$root/dv/gls" || fail "dv/gls not found"
-iverilog -g2012 -gno-specify -s rbl_bch_gls_tb -o "$out/rbl_bch_gls.vvp" -f rbl_bch_gls.f \
-  "$netlist" "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" > "$out/compile.log" 2>&1
+iverilog -g2012 -gno-specify -s rbl_bch_gls_tb -o "$out/rbl_bch_gls.vvp" \
+  -f "$out/rbl_gls_const.f" -f rbl_bch_gls.f "$netlist" "$cells/sg13g2_stdcell.v" \
+  "$cells/sg13g2_udp.v" > "$out/compile.log" 2>&1
 status=$?
 grep -v "sorry: ifnone with an edge-sensitive path" "$out/compile.log"
 [ $status -eq 0 ] || fail "iverilog failed, see $out/compile.log"

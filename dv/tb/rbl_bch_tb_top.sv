@@ -10,10 +10,10 @@ module rbl_bch_tb_top
   parameter int TAG_W = 8
 );
 
-  localparam real CLOCK_HALF_NS = 6.25;
-  localparam int  NO_LIMIT      = 32'h7FFF_FFFF;
-  localparam int  ETA_RESET     = ETA_MAX;
-  localparam int  CHANGE_RESET  = CHANGE_LIMIT_MAX;
+  localparam int NO_LIMIT        = 32'h7FFF_FFFF;
+  localparam int ETA_RESET       = ETA_MAX;
+  localparam int CHANGE_RESET    = CHANGE_LIMIT_MAX;
+  localparam int WATCHDOG_CYCLES = 5_000;
 
   localparam logic [APB_DATA_W-1:0] BUILD_CODE_VALUE =
       APB_DATA_W'(CODE_N) | (APB_DATA_W'(CODE_K) << 8) | (APB_DATA_W'(ETA_MAX) << 16)
@@ -23,17 +23,13 @@ module rbl_bch_tb_top
   // Clock, cycle count and reset
   // ===========================================================================
   logic        clk;
-  logic        rst_n;
+  logic        rst_n = 1'b0;
   int unsigned cycle;
 
-  initial begin
-    clk   = 1'b0;
-    rst_n = 1'b0;
-    cycle = 0;
-    forever #(CLOCK_HALF_NS) clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
+  rbl_tb_clock u_clock (
+    .o_clk   (clk),
+    .o_cycle (cycle)
+  );
 
   // ===========================================================================
   // Device under test
@@ -175,8 +171,6 @@ module rbl_bch_tb_top
   int    src_gap_pct      = 20;
   int    src_gap_max      = 40;
   int    tput_skip        = 4;
-  int    watchdog         = 5_000;
-  int    max_cycles       = 0;
   int    probe_every      = 0;
   int    drain_cycles     = 200;
   bit    latency_check    = 1'b1;
@@ -201,8 +195,6 @@ module rbl_bch_tb_top
     void'($value$plusargs("cfg_mode=%s", cfg_mode));
     void'($value$plusargs("reset_at=%s", reset_list));
     void'($value$plusargs("tput_skip=%d", tput_skip));
-    void'($value$plusargs("watchdog=%d", watchdog));
-    void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("probe_every=%d", probe_every));
     void'($value$plusargs("drain=%d", drain_cycles));
     if ($value$plusargs("latency_check=%d", flag)) latency_check = (flag != 0);
@@ -347,26 +339,6 @@ module rbl_bch_tb_top
     u_apb.release_bus();
     rst_n = 1'b1;
   endtask
-
-  // tready is low only in the cycles of the interface's ready table, and the
-  // cycle in which i_rst_n rises is not among them.
-  logic rst_n_seen = 1'b0;
-
-  always @(negedge clk) begin
-    if (rst_n && !rst_n_seen && cycle > 0 && s_tready !== 1'b1)
-      tb_error("input tready not high in the cycle in which i_rst_n rises");
-    rst_n_seen <= rst_n;
-
-    if (!rst_n && cycle > 0) begin
-      if (s_tready !== 1'b0) tb_error("input tready not low in reset");
-      if (m_tvalid !== 1'b0) tb_error("output tvalid not low in reset");
-      if (pready !== 1'b0) tb_error("pready not low in reset");
-    end
-
-    // o_pready follows i_rst_n without a register, so the cycle in which
-    // i_rst_n rises is included.
-    if (rst_n && pready !== 1'b1) tb_error($sformatf("pready %b out of reset", pready));
-  end
 
   // ===========================================================================
   // Register access
@@ -560,8 +532,8 @@ module rbl_bch_tb_top
     return resets_done < reset_at.size() ? reset_at[resets_done] : -1;
   endfunction
 
-  // Registers from the first cycle out of reset. BLOCKS_IN is read while no
-  // codeblock can have completed, the others before any can have left.
+  // Registers from the first cycle out of reset. A short first codeblock can
+  // complete before BLOCKS_IN is read, so the counters follow the model.
   task automatic check_after_reset(input int unsigned first);
     logic [APB_DATA_W-1:0] data;
     logic                  error;
@@ -575,7 +547,8 @@ module rbl_bch_tb_top
       tb_error($sformatf("ETA reads %0d err %0d after reset, a write held in reset was taken",
                          data, error));
     for (int index = 0; index < COUNTER_COUNT; index++) begin
-      reg_expect(REG_COUNT_BASE + APB_ADDR_W'(4 * index), '0, 1'b0, "counter after reset");
+      u_apb.read(REG_COUNT_BASE + APB_ADDR_W'(4 * index), data, error);
+      probe_compare("counter after reset", index, u_apb.last_cycle, data, error);
       reg_expect(REG_SHADOW_BASE + APB_ADDR_W'(4 * index), '0, 1'b0, "shadow after reset");
     end
     reg_expect(REG_CHANGE_LIMIT, APB_DATA_W'(CHANGE_RESET), 1'b0, "CHANGE_LIMIT after reset");
@@ -793,22 +766,38 @@ module rbl_bch_tb_top
   // ===========================================================================
   // Watchdog
   // ===========================================================================
-  int unsigned last_progress = 0;
-  bit          finishing     = 1'b0;
+  // A codeblock is owed from its first beat until its status beat, and a beat
+  // on offer is owed a tready. A reset drops the codeblocks in flight.
+  bit   finishing = 1'b0;
+  logic busy;
+  logic stop;
 
-  always @(negedge clk) begin
-    if (!rst_n || (s_tvalid && s_tready) || (m_tvalid && m_tready) || (psel && penable))
-      last_progress = cycle;
-    if (!finishing && cycle - last_progress > watchdog) begin
-      tb_error($sformatf("watchdog: no transfer for %0d cycles, %0d of %0d codeblocks out",
-                         watchdog, u_scoreboard.blocks_out, u_scoreboard.block_count));
-      finish_test();
-    end
-    if (!finishing && max_cycles > 0 && cycle >= max_cycles) begin
-      tb_error($sformatf("cycle limit %0d reached, %0d of %0d codeblocks out", max_cycles,
-                         u_scoreboard.blocks_out, u_scoreboard.block_count));
-      finish_test();
-    end
+  assign busy = s_tvalid || blocks_started > u_scoreboard.blocks_out;
+
+  rbl_tb_port_check #(
+    .WATCHDOG           (WATCHDOG_CYCLES),
+    .READY_AT_RESET_END (1'b1)
+  ) u_port_check (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_cycle    (cycle),
+    .i_armed    (1'b1),
+    .i_done     (finishing),
+    .i_busy     (busy),
+    .i_s_tvalid (s_tvalid),
+    .i_s_tready (s_tready),
+    .i_m_tvalid (m_tvalid),
+    .i_m_tready (m_tready),
+    .i_m_tlast  (m_tlast),
+    .i_pready   (pready),
+    .i_pslverr  (pslverr),
+    .o_stop     (stop)
+  );
+
+  always @(posedge stop) begin
+    tb_info($sformatf("stopped in %0s, %0d of %0d codeblocks out", u_port_check.stop_reason,
+                      u_scoreboard.blocks_out, u_scoreboard.block_count));
+    finish_test();
   end
 
   // ===========================================================================

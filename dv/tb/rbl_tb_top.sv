@@ -18,26 +18,21 @@ module rbl_tb_top
   parameter int TAG_W      = 8
 );
 
-  localparam real CLOCK_HALF_NS = 6.25;
-  localparam int LAG_MARGIN = 16;
-
+  localparam int LAG_MARGIN         = 16;
   localparam int CORRECTION_PERCENT = 99;
+  localparam int WATCHDOG_CYCLES    = 20_000;
 
   // ---------------------------------------------------------------------------
   // Clock, cycle count and reset
   // ---------------------------------------------------------------------------
   logic        clk;
-  logic        rst_n;
+  logic        rst_n = 1'b0;
   int unsigned cycle;
 
-  initial begin
-    clk   = 1'b0;
-    rst_n = 1'b0;
-    cycle = 0;
-    forever #(CLOCK_HALF_NS) clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
+  rbl_tb_clock u_clock (
+    .o_clk   (clk),
+    .o_cycle (cycle)
+  );
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -214,7 +209,6 @@ module rbl_tb_top
   int    reset_after    = 0;
   int    probe_every    = 0;
   bit    skip_frames_in = 1'b0;
-  int    watchdog       = 20_000;
   int    drain_cycles   = 2_000;
   string cfg_mode       = "between";
   string reset_mode     = "";
@@ -247,7 +241,6 @@ module rbl_tb_top
     void'($value$plusargs("tput_skip=%d", tput_skip));
     void'($value$plusargs("reset_after=%d", reset_after));
     void'($value$plusargs("probe_every=%d", probe_every));
-    void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("drain=%d", drain_cycles));
     void'($value$plusargs("cfg_mode=%s", cfg_mode));
     void'($value$plusargs("reset_mode=%s", reset_mode));
@@ -358,18 +351,6 @@ module rbl_tb_top
     u_apb.release_bus();
     rst_n = 1'b1;
   endtask
-
-  always @(negedge clk) begin
-    if (!rst_n && cycle > 0) begin
-      if (s_tready !== 1'b0) tb_error("input tready not low in reset");
-      if (m_tvalid !== 1'b0) tb_error("output tvalid not low in reset");
-      if (pready !== 1'b0) tb_error("pready not low in reset");
-    end
-
-    // The cycle in which i_rst_n rises is included, because pready follows
-    // i_rst_n without a register.
-    if (rst_n && pready !== 1'b1) tb_error($sformatf("pready %b out of reset", pready));
-  end
 
   // ---------------------------------------------------------------------------
   // Register access
@@ -1150,8 +1131,8 @@ module rbl_tb_top
     FRAME_DROP
   } frame_state_e;
 
-  int          frames_started;
-  int          frames_done;
+  int          frames_started = 0;
+  int          frames_done    = 0;
   int          frame_lag[$];
   int unsigned frame_due;
 
@@ -1407,22 +1388,38 @@ module rbl_tb_top
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
-  int unsigned last_progress = 0;
-  bit          finishing     = 1'b0;
+  // A word is owed from its first beat until its status beat, and a beat on
+  // offer is owed a tready. A reset drops the words in flight from the count.
+  bit   finishing = 1'b0;
+  logic busy;
+  logic stop;
 
-  always @(negedge clk) begin
-    if (!rst_n || (s_tvalid && s_tready) || (m_tvalid && m_tready) || (psel && penable)) begin
-      last_progress = cycle;
-    end else if (!finishing && cycle - last_progress > watchdog) begin
-      tb_error($sformatf(
-               "watchdog: no transfer for %0d cycles, %0d of %0d words out, %0d frames in",
-               watchdog,
-               u_scoreboard.words_out,
-               u_scoreboard.word_count,
-               frames_done
-               ));
-      finish_test();
-    end
+  assign busy = s_tvalid || frames_started > u_scoreboard.words_out;
+
+  rbl_tb_port_check #(
+    .WATCHDOG (WATCHDOG_CYCLES)
+  ) u_port_check (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_cycle    (cycle),
+    .i_armed    (1'b1),
+    .i_done     (finishing),
+    .i_busy     (busy),
+    .i_s_tvalid (s_tvalid),
+    .i_s_tready (s_tready),
+    .i_m_tvalid (m_tvalid),
+    .i_m_tready (m_tready),
+    .i_m_tlast  (m_tlast),
+    .i_pready   (pready),
+    .i_pslverr  (pslverr),
+    .o_stop     (stop)
+  );
+
+  always @(posedge stop) begin
+    tb_info($sformatf("stopped in %0s, %0d of %0d words out, %0d frames in",
+                      u_port_check.stop_reason, u_scoreboard.words_out, u_scoreboard.word_count,
+                      frames_done));
+    finish_test();
   end
 
   // ---------------------------------------------------------------------------

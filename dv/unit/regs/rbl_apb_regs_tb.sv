@@ -45,11 +45,14 @@ module rbl_apb_regs_tb
   logic                  word_len_err;
   count_t                word_count;
 
-  int unsigned cycle = 0;
+  int unsigned cycle;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
+  rbl_tb_clock #(
+    .HALF_PERIOD_NS (5.0)
+  ) u_clock (
+    .o_clk   (clk),
+    .o_cycle (cycle)
+  );
 
   rbl_apb_regs #(
     .NSYM       (NSYM),
