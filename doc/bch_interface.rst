@@ -174,7 +174,9 @@ Offset   Name            Type  Reset           Fields
 Unused bits read as zero. A read of SNAPSHOT returns zero. Counters are 32
 bits wide and wrap, and are cleared only by reset. Codeblocks in flight
 counts codeblocks whose first beat was accepted and whose status beat was
-not yet transferred, and idle is set when it is zero.
+not yet transferred, and idle is set when it is zero. It reaches at most 6:
+one codeblock in each of stages 1 to 3, two in the output slots and one
+whose status beat waits in the output skid buffer.
 
 An access completes with o_pslverr high and changes nothing in these cases:
 

@@ -162,9 +162,10 @@ seed, and the report gives both counts and the number of disagreeing frames.
 
 The architecture of the BCH decoder was reviewed before its RTL was written,
 against a small model of the reviewer's own in GF(2^6) and a brute-force
-Chase decoder. The findings below were fixed in the architecture. The table
-gives each failing case, its severity, the fix and the test or run that
-covers it.
+Chase decoder. Findings DR-B1 to DR-B4 were fixed in the architecture.
+DR-B5 was found later in the RTL, where its fix changes only an assertion
+bound. The table gives each failing case, its severity, the fix and the test
+or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -224,6 +225,24 @@ covers it.
        SOFT_LIMIT 1023.
      - ``bch_review_b4`` and ``bch_ccsds_correct`` (against the model's CCSDS
        error-correcting decoder)
+   * - DR-B5
+     - Source always valid, sink stalled for up to 1,200 cycles at a time,
+       seed 7301. The output check frees an output slot when the status beat
+       enters its skid buffer, so while that beat waits for the sink, both
+       output slots and stages 1 to 3 fill again behind it. Six codeblocks
+       are then in flight, and the bound of five that the register file
+       asserts (``a_in_flight_bound``) fails in cycle 3841. STATUS reads six
+       correctly and no output beat is wrong.
+     - low
+     - The bound is six: stages 1 to 3, the two output slots and one status
+       beat in the skid buffer. A seventh cannot occur, because a second
+       status beat cannot enter the skid buffer before the first leaves. The
+       output check also asserts that at most three verdicts wait for their
+       status beat to be transferred. The Reed-Solomon block frees an output
+       slot only when its status beat is transferred, so its bound of five
+       stands.
+     - ``bch_skid_stall`` (six in flight from cycle 3841, output bit-exact),
+       ``a_in_flight_bound`` and ``a_backlog_bound`` in every BCH case
 
 The reviewer also checked the code view and both constants (1/v(alpha^e) and
 1/v'(alpha^m)), the rest of the decode path once DR-B1 and DR-B2 were fixed

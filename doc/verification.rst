@@ -536,10 +536,17 @@ review_b3               30 AWGN codeblocks from a source paced at one beat every
 review_b4               hard-decision input with one error at ETA 0, CHANGE_LIMIT 1 and
                         SOFT_LIMIT 1023 (DR-B4)
 ties                    every magnitude equal, at four reliabilities and two ETA values
+ties_filler             set LLRs with every information bit at 0 or at -16, every bit at
+                        magnitude 1 and the filler at 0, and equal reliabilities on the
+                        neighbouring bits p = 7, 8 and 9 across a beat boundary, at ETA 1,
+                        2 and 4
 eta                     clean, error and AWGN codeblocks at ETA 0 and ETA 4
 rbar_cand, s_cand       decoding needs a flip candidate in R-bar (e = 0, 1, 2), or in S
 toggled_back            the selected vector has an S candidate transformed and toggled back
 error_e0                an error at e = 0, at ETA 4 and 0
+chien_edges             set LLRs with an error at the first Chien step (e = 62) and at
+                        e = 3 and 7, and flip candidates at e = 62 and e = 3, at ETA 0, 1, 2
+                        and 4
 parity_error            errors on the complemented parity bits
 filler_error            the filler bit received as 1
 undecodable             no vector qualifies, at ETA 4 and 0
@@ -564,11 +571,20 @@ reset                   two resets in traffic, each followed by a first beat and
                         access in the first cycle out of reset
 reset_output            the same from the paced source, each reset inside an output
                         packet, with late-tlast codeblocks
+reset_fill              resets while ingest fills after an early tlast with the completion
+                        pending, while beat 7 is held for pacing, and while a finished
+                        codeblock waits for its completion, two of them followed by a
+                        one-beat codeblock in the first cycle out of reset
+reset_drop              resets while ingest drops the beats after a late tlast and while
+                        beat 7 is held for pacing
 random_llr              280 codeblocks of random LLRs and AWGN at 2.5 dB, ETA 0 to 4, open,
                         reset and tight limits
 backpressure            sink stalls of up to 1,500 cycles, source gaps, a refused beat's
                         payload changed in every waiting cycle, length errors
 sink_toggle             sink ready every other cycle, random payload without tvalid
+skid_stall              40 AWGN codeblocks, source always valid, sink stalls of up to 1,200
+                        cycles, so a status beat waits in the skid buffer while the pipeline
+                        fills behind it with six codeblocks in flight (DR-B5)
 ======================  ====================================================================
 
 The register test reads every reset value, writes every value of ETA and

@@ -457,6 +457,7 @@ module rbl_bch_ingest
 `ifndef SYNTHESIS
   localparam int SINCE_W = $clog2(ADMIT_PERIOD + 2);
   localparam int TAIL_W = $clog2(INGEST_TAIL + 2);
+  localparam int DONE_DELAY = 3;
   localparam int RESULT_W = ETA_MAX * $bits(entry_t) + NPAR * (BCH_GF_W + 1) + 1;
 
   logic [     ROW_W:0] check_rows_r;
@@ -493,9 +494,11 @@ module rbl_bch_ingest
         check_gap_r <= check_gap_r + 1'b1;
       end
 
-      if ((beat_kept || fill_emit) && row_r == LAST_ROW) begin
+      if (o_start) begin
+        check_tail_r <= '0;
+      end else if ((beat_kept || fill_emit) && row_r == LAST_ROW) begin
         check_tail_r <= TAIL_W'(1);
-      end else if (check_tail_r <= TAIL_W'(INGEST_TAIL)) begin
+      end else if (check_tail_r != '0 && check_tail_r <= TAIL_W'(INGEST_TAIL)) begin
         check_tail_r <= check_tail_r + 1'b1;
       end
     end
@@ -532,8 +535,8 @@ module rbl_bch_ingest
   a_final_row_paced :
   assert property (beat_kept && row_r == LAST_ROW |-> admit_open);
 
-  a_complete_on_beat :
-  assert property (o_complete |-> beat_taken && !completion_pending_r);
+  a_complete_not_pending :
+  assert property (o_complete |-> !completion_pending_r);
 
   // Beat counting and slot rows
   a_row_zero_between :
@@ -555,8 +558,17 @@ module rbl_bch_ingest
   a_done_rows :
   assert property (o_done |-> check_rows_r == (ROW_W + 1)'(BEATS));
 
+  // The tail count stays zero until the last row of the current codeblock,
+  // so a count left from the previous one never asks for a done.
   a_done_tail :
-  assert property (o_done |-> check_tail_r <= TAIL_W'(INGEST_TAIL) || completes_now);
+  assert property (o_done |-> check_tail_r == TAIL_W'(DONE_DELAY)
+                   || (check_tail_r > TAIL_W'(DONE_DELAY) && completes_now));
+
+  a_done_on_time :
+  assert property (check_tail_r == TAIL_W'(DONE_DELAY) && !check_owed_r |-> o_done);
+
+  a_done_at_completion :
+  assert property (completes_now && check_owed_r && check_tail_r >= TAIL_W'(DONE_DELAY) |-> o_done);
 
   a_done_after_completion :
   assert property (o_done |-> !check_owed_r || completes_now);

@@ -325,9 +325,18 @@ module rbl_bch_outcheck
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   localparam int CYCLE_W = $clog2(RECOVER_BUDGET + 2);
+  localparam int SKID_DEPTH = 2;
+  localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
+  localparam int BACKLOG_MAX = OUT_SLOT_COUNT + 1;
+  localparam int LOG_DEPTH = 1 << $clog2(BACKLOG_MAX + 1);
+  localparam int LOG_W = $clog2(LOG_DEPTH);
+  localparam int BACKLOG_W = LOG_W + 1;
 
   typedef logic [CYCLE_W-1:0] cycle_t;
   typedef logic [31:0] sequence_t;
+  typedef logic [SKID_COUNT_W-1:0] skid_count_t;
+  typedef logic [LOG_W-1:0] log_index_t;
+  typedef logic [BACKLOG_W-1:0] backlog_t;
 
   logic                     open_r;
   cycle_t                   stage_cycles_r;
@@ -339,14 +348,24 @@ module rbl_bch_outcheck
   sequence_t                pushed_r;
   sequence_t                slot_sequence_r[OUT_SLOT_COUNT];
   status_beat_t             done_status;
+  logic                     checks_passed;
+  skid_count_t              skid_beats_r;
+  status_beat_t             status_log_r   [     LOG_DEPTH];
+  log_index_t               log_write_r;
+  log_index_t               log_read_r;
+  backlog_t                 backlog_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_r      <= 1'b0;
-      rows_r      <= '0;
-      beats_out_r <= '0;
-      starts_r    <= '0;
-      pushed_r    <= '0;
+      open_r       <= 1'b0;
+      rows_r       <= '0;
+      beats_out_r  <= '0;
+      starts_r     <= '0;
+      pushed_r     <= '0;
+      skid_beats_r <= '0;
+      log_write_r  <= '0;
+      log_read_r   <= '0;
+      backlog_r    <= '0;
     end else begin
       if (i_start) open_r <= 1'b1;
       else if (o_done) open_r <= 1'b0;
@@ -354,7 +373,17 @@ module rbl_bch_outcheck
       if (pop) beats_out_r <= beats_out_r + 1'b1;
       if (i_start) starts_r <= starts_r + 1'b1;
       if (status_push) pushed_r <= pushed_r + 1'b1;
+      skid_beats_r <= skid_beats_r + skid_count_t'(push) - skid_count_t'(pop);
+      if (o_done) log_write_r <= log_write_r + 1'b1;
+      if (o_block_out) log_read_r <= log_read_r + 1'b1;
+      backlog_r <= backlog_r + backlog_t'(o_done) - backlog_t'(o_block_out);
     end
+  end
+
+  // Verdicts are logged as they are written and compared when their status
+  // beat leaves, because the slot can be filled again before that.
+  always_ff @(posedge i_clk) begin
+    if (o_done) status_log_r[log_write_r] <= done_status;
   end
 
   always_ff @(posedge i_clk) begin
@@ -369,6 +398,11 @@ module rbl_bch_outcheck
   end
 
   assign done_status = status_r[done_slot_r];
+
+  // the verdict rebuilt from the stored counts and the context
+  assign checks_passed = selected_r && remainder_r == '0
+                      && done_status.change_count <= change_t'(change_limit_r)
+                      && done_status.soft_distance <= soft_limit_r;
 
   default disable iff (!i_rst_n);
   default clocking @(posedge i_clk);
@@ -395,14 +429,9 @@ module rbl_bch_outcheck
   assert property (open_r |-> stage_cycles_r <= cycle_t'(RECOVER_BUDGET));
 
   // verdict held in the slot
-  a_success_checked :
-  assert property (o_done && done_status.success
-                   |-> selected_r && remainder_r == '0
-                       && done_status.change_count <= change_t'(change_limit_r)
-                       && done_status.soft_distance <= soft_limit_r);
-
-  a_one_verdict :
-  assert property (o_done |-> done_status.success != done_status.fallback);
+  a_verdict_rule :
+  assert property (o_done |-> done_status.success == checks_passed
+                   && done_status.fallback == !checks_passed);
 
   a_reason_zero_on_success :
   assert property (o_done && done_status.success |-> done_status.reason == REASON_NO_VECTOR);
@@ -438,8 +467,8 @@ module rbl_bch_outcheck
   a_skid_packed :
   assert property (tail_valid_r |-> head_valid_r);
 
-  a_push_has_room :
-  assert property (push |-> !tail_valid_r);
+  a_skid_count :
+  assert property (skid_beats_r == skid_count_t'(head_valid_r) + skid_count_t'(tail_valid_r));
 
   a_axis_stable :
   assert property (o_m_axis_tvalid && !i_m_axis_tready |=> o_m_axis_tvalid && $stable(head_r));
@@ -450,8 +479,12 @@ module rbl_bch_outcheck
   a_tag_on_every_beat :
   assert property (pop && beats_out_r != '0 |-> o_m_axis_tuser == block_tag_r);
 
-  a_status_one_verdict :
-  assert property (o_block_out |-> o_block_success != o_block_fallback);
+  // A status beat in the skid buffer no longer holds its slot.
+  a_backlog_bound :
+  assert property (backlog_r <= backlog_t'(BACKLOG_MAX));
+
+  a_status_as_decided :
+  assert property (o_block_out |-> backlog_r != '0 && head_status == status_log_r[log_read_r]);
 `endif
 
 endmodule

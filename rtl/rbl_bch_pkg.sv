@@ -124,24 +124,31 @@ package rbl_bch_pkg;
   // ---------------------------------------------------------------------------
   // Status beat (output tdata of the beat with tlast)
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
+  localparam int REASON_W = 2;
+
+  typedef enum logic [REASON_W-1:0] {
     REASON_NO_VECTOR = 2'd0,
     REASON_REMAINDER = 2'd1,
     REASON_CHANGES   = 2'd2,
     REASON_SOFT      = 2'd3
   } reason_t;
 
+  // filler, soft distance, change count, vector, selected, len_err, reason,
+  // fallback and success
+  localparam int STATUS_USED_W = 1 + SOFT_W + CHANGE_W + VEC_W + 1 + 1 + REASON_W + 1 + 1;
+  localparam int STATUS_ZERO_W = OUT_DATA_W - STATUS_USED_W;
+
   typedef struct packed {
-    logic [OUT_DATA_W-28:0] zero;
-    logic                   filler;
-    soft_t                  soft_distance;
-    change_t                change_count;
-    vec_t                   vec_index;
-    logic                   selected;
-    logic                   len_err;
-    reason_t                reason;
-    logic                   fallback;
-    logic                   success;
+    logic [STATUS_ZERO_W-1:0] zero;
+    logic                     filler;
+    soft_t                    soft_distance;
+    change_t                  change_count;
+    vec_t                     vec_index;
+    logic                     selected;
+    logic                     len_err;
+    reason_t                  reason;
+    logic                     fallback;
+    logic                     success;
   } status_beat_t;
 
   // ---------------------------------------------------------------------------

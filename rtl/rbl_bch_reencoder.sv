@@ -164,14 +164,21 @@ module rbl_bch_reencoder
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   localparam int AGE_W = $clog2(REENC_BUDGET + 2);
+  localparam int POINT_W = 2 * BCH_GF_W + 1;
+  localparam int CAND_W = 2 * BCH_GF_W + 1 + E_W;
+  localparam int RESULT_W = NPAR * POINT_W + ETA_MAX * CAND_W;
 
-  logic [AGE_W-1:0] check_age_r;
-  logic             check_open_r;
+  logic [   AGE_W-1:0] check_age_r;
+  logic                check_open_r;
+  logic                check_hold_r;
+  logic [RESULT_W-1:0] check_result;
+  logic [RESULT_W-1:0] check_result_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       check_age_r  <= '0;
       check_open_r <= 1'b0;
+      check_hold_r <= 1'b0;
     end else begin
       if (i_start) begin
         check_age_r  <= AGE_W'(1);
@@ -180,7 +187,23 @@ module rbl_bch_reencoder
         if (o_done) check_open_r <= 1'b0;
         if (check_age_r <= AGE_W'(REENC_BUDGET)) check_age_r <= check_age_r + 1'b1;
       end
+      check_hold_r <= (o_done || check_hold_r) && !i_start;
     end
+  end
+
+  always_comb begin
+    check_result = '0;
+    for (int i = 0; i < NPAR; i++) begin
+      check_result = (check_result << POINT_W) | RESULT_W'({o_phi[i], o_beta[i], o_hard_low[i]});
+    end
+    for (int rank = 0; rank < ETA_MAX; rank++) begin
+      check_result = (check_result << CAND_W)
+          | RESULT_W'({o_cand_x[rank], o_cand_in_s[rank], o_cand_flip[rank], o_cand_e[rank]});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    check_result_r <= check_result;
   end
 
   default disable iff (!i_rst_n);
@@ -193,8 +216,16 @@ module rbl_bch_reencoder
   a_done_once :
   assert property (o_done |-> check_open_r);
 
-  a_done_budget :
-  assert property (check_open_r |-> check_age_r <= AGE_W'(REENC_BUDGET));
+  // The stage budget is REENC_BUDGET, but one lookup per candidate gives an
+  // exact latency, which is checked instead.
+  a_done_latency :
+  assert property (o_done |-> check_age_r == AGE_W'(LATENCY));
+
+  a_done_in_time :
+  assert property (check_open_r |-> check_age_r <= AGE_W'(LATENCY));
+
+  a_results_held :
+  assert property (check_hold_r |-> check_result == check_result_r);
 
   a_done_pulse :
   assert property (o_done |=> !o_done);

@@ -41,9 +41,9 @@ module rbl_bch_regs
   localparam int ETA_RESET = ETA_MAX;
   localparam int CHANGE_LIMIT_RESET = CHANGE_LIMIT_MAX;
 
-  // Stages 1 to 3 hold one codeblock slot each, and stage 4 starts only into
-  // a free output slot, so a codeblock in stage 4 is already counted there.
-  localparam int IN_FLIGHT_LIMIT = SLOT_COUNT - 1 + OUT_SLOT_COUNT;
+  // Stages 1 to 3 hold one each, the output slots two (stage 4 fills one), and
+  // the skid buffer one more, because its status beat has freed its slot.
+  localparam int IN_FLIGHT_LIMIT = SLOT_COUNT - 1 + OUT_SLOT_COUNT + 1;
 
   localparam int BUILD_K_LSB = 8;
   localparam int BUILD_ETA_MAX_LSB = 16;
@@ -300,10 +300,16 @@ module rbl_bch_regs
   a_change_limit_range :
   assert property (change_limit_r <= change_limit_t'(CHANGE_LIMIT_MAX));
 
-  // verdicts and counters
-  a_one_verdict :
-  assert property (i_block_out |-> i_block_success != i_block_fallback);
+  a_error_writes_nothing :
+  assert property (i_psel && i_penable && o_pslverr |=> $stable(
+    eta_r
+  ) && $stable(
+    change_limit_r
+  ) && $stable(
+    soft_limit_r
+  ));
 
+  // verdicts and counters
   a_verdict_total :
   assert property (counter[CNT_SUCCESSES] + counter[CNT_FALLBACKS] == counter[CNT_BLOCKS_OUT]);
 

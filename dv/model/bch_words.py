@@ -476,6 +476,25 @@ def kind_ccsds(maker, group, options):
     return maker.draft(block, received, np.full(BLOCK_BITS, REL_MAX), {"ccsds": mode})
 
 
+def kind_raw(maker, group, options):
+    """LLRs set by position p: every bit at fill, then the positions of set.
+
+    The codeword field holds the hard decisions, because a raw codeblock need
+    not be a codeword.
+    """
+    by_p = np.full(BLOCK_BITS, int(options.get("fill", LLR_MAX)), dtype=np.int64)
+    for p, value in options.get("set", {}).items():
+        if not 0 <= int(p) < BLOCK_BITS:
+            raise KindError(f"raw position {p} outside 0 .. {BLOCK_BITS - 1}")
+        by_p[int(p)] = int(value)
+    if by_p.min() < LLR_MIN or by_p.max() > LLR_MAX:
+        raise KindError(f"raw LLRs must lie in {LLR_MIN} .. {LLR_MAX}")
+    llr = lanes(by_p)
+    hard = (by_p < 0).astype(np.int64)
+    beat_options = {key: options[key] for key in ("tlast_at", "extra") if key in options}
+    return Draft(hard, llr, maker.beats(llr, **beat_options), {})
+
+
 KINDS = {
     "clean":                kind_clean,
     "errors":               kind_errors,
@@ -496,4 +515,5 @@ KINDS = {
     "review_b1":            kind_review_b1,
     "fallback":             kind_fallback,
     "ccsds":                kind_ccsds,
+    "raw":                  kind_raw,
 }

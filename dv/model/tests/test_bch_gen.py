@@ -46,6 +46,8 @@ CASE = {
         {"kind": "fallback", "reason": "soft"},
         {"kind": "ccsds", "mode": "detect", "count": 4},
         {"kind": "ccsds", "mode": "correct", "count": 4},
+        {"kind": "raw", "eta": 1, "set": {"0": -2, "30": -6, "56": -15, "57": -15, "58": -15,
+                                          "59": -15, "60": -15, "61": -15, "62": -15}},
     ],
 }
 
