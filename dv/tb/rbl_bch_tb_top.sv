@@ -930,4 +930,17 @@ module rbl_bch_tb_top
     finish_test();
   end
 
+  // ===========================================================================
+  // Slot array access
+  // ===========================================================================
+  // Only the stage that owns a slot addresses its array. Ingest writes the slot
+  // it was given and recovery reads the slot of stage 4, each on its request.
+  for (genvar slot = 0; slot < SLOT_COUNT; slot++) begin : g_slot_access
+    a_slot_owner_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.g_slot[slot].u_array.i_en |->
+        (u_dut.ingest_wr_en && u_dut.ingest_slot == slot_t'(slot))
+        || (u_dut.recover_rd_en && u_dut.recover_slot == slot_t'(slot)));
+  end
+
 endmodule
