@@ -56,7 +56,9 @@ Reset                           no transfer accepted or offered while i_rst_n is
 APB ready                       o_pready high in every cycle with i_rst_n high
 Counters                        the six counters and their shadows equal the model's
                                 counts at the end, and at every probe under traffic
-Watchdog                        a run that stops making progress fails
+Watchdog                        no stream transfer for 20,000 cycles while a word is
+                                owed or a beat is offered fails the run (APB accesses are
+                                not progress)
 ==============================  ==========================================================
 
 3. Top-level cases
@@ -194,7 +196,7 @@ and 5 and 8, outside ``make formal``.
 ``make mutants`` applies each deliberate test bug of dv/mutants/mutants.tsv to
 a copy of the tree and runs its test. It accepts a survivor only when the
 row's result marks it equivalent or waived with a reason, and at most two
-rows may be waived. The equivalence proof is not part of ``make mutants``.
+rows may be waived. No row is waived. The equivalence proof is not part of ``make mutants``.
 It is run by hand with dv/mutants/prove.sh, which has eqy compare the unit
 with and without the fault for the parameter values given on its command
 line. The one Reed-Solomon row marked equivalent, m29 in rbl_sorter, was
@@ -208,7 +210,14 @@ BCH design around it, read from rtl/rbl_bch.f with the row's file swapped.
 (``-u``), take out-of-range reads as zero (``-z``) and run Yosys
 equiv_induct instead of eqy (``-e``). The BCH rows marked equivalent were
 proved by hand with the commands given in their result column, in 1 to 23
-minutes each. Two BCH rows are waived with their reasons in the table.
+minutes each. m59 changes a branch of rbl_bch_interp_coef that no binary
+codeblock reaches, because each toggle changes the parity of the test vector
+and with it w_0 - w_1, so a unified iteration never grows the polynomial its
+backward step divided. The unit test of the interpolator therefore also runs
+16 codeblocks whose points come from words over GF(2^6), which take that
+branch. m41 is killed by the assertion
+a_slot_owner_only of the BCH testbench, which checks that only the stage that
+owns a slot enables its array.
 
 6. Testbench options
 ====================
@@ -252,8 +261,10 @@ Plusarg                                  Effect
 standard-cell models of the PDK under -gno-specify and the Verilog model of
 the SRAM macro RM_IHPSG13_1P_256x16_c2_bm_bist. It fails when the netlist is
 missing or older than any file of the build's RTL. The testbench top in
-dv/gls has its own checks, because rbl_tb_pkg, which the Verilator top and
-its checkers import, does not compile in Icarus. It drives the netlist
+dv/gls has its own scoreboard, because rbl_tb_pkg, which the Verilator top and
+its checkers import, does not compile in Icarus. Its port checks are those of
+the Verilator tops (dv/tb/rbl_tb_port_check.sv), compiled with RBL_GLS. It
+drives the netlist
 through the AXI4-Stream source and sink and the APB4 master of dv/tb,
 compiled with RBL_GLS defined, so that their errors are counted in
 rbl_gls_pkg. The source waits for tready on every beat and inserts random
@@ -303,7 +314,8 @@ Stable output                 tdata, tuser and tlast held while tvalid is high a
                               tready low
 APB                           no wait state and no PSLVERR on any access
 Counters                      the six counters equal the model's counts after each pass
-Watchdog                      no transfer for 1,536 cycles, or a run over 100,000 cycles
+Watchdog                      no stream transfer for 1,536 cycles while a word is owed
+                              or a beat is offered, or a run over 100,000 cycles
 ============================  =========================================================
 
 The run ends with one line per pass, giving the words out and the words that
@@ -333,8 +345,11 @@ testbench top rbl_bch_gls_tb. The decoder has no SRAM macro, so only the
 standard-cell models are compiled. The run fails when the netlist is missing
 or older than any file of rtl/rbl_bch.f. It uses the same bus-functional
 models, seeds, sink and source settings as the Reed-Solomon run. The checks
-of control outputs, reset and progress are placed in rbl_gls_port_check, and
-the file reading in rbl_gls_pkg.
+of control outputs, reset and progress are placed in rbl_tb_port_check, which
+the top-level testbenches of both blocks share, and the file reading in
+rbl_gls_pkg. The constants of the RTL packages reach the gate-level
+testbenches through dv/gls/gls_constants.py, which has slang elaborate the
+packages and writes their values into a package that Icarus can read.
 
 The case is bch_gls, which ``make test`` also runs in Verilator. Its six
 codeblocks are listed below.
@@ -360,7 +375,7 @@ CHANGE_LIMIT, SOFT_LIMIT, BUILD_CODE and the six counters, again with the
 first read in the first cycle out of reset. A setting of the stimulus is
 written only when it differs from the value in force, and is read back, so
 the case makes one register write. The watchdog fails the run after 2,048
-cycles without a transfer or at cycle 20,000. The results on the netlist of
+cycles without a stream transfer while a codeblock is owed or at cycle 20,000. The results on the netlist of
 ``make synth-bch`` (30,474 cells, 3,695 flip-flops) are given below.
 
 =============================  =========================================
@@ -434,7 +449,8 @@ Reset                           tready, tvalid and pready low in every cycle wit
 Counters                        the six counters and their shadows equal the ``K`` line
                                 at the end, or the model's counts of the codeblocks sent
                                 after the last reset
-Watchdog                        no transfer for 5,000 cycles, or the case's +max_cycles
+Watchdog                        no stream transfer for 5,000 cycles while a codeblock is
+                                owed or a beat is offered, or the case's +max_cycles
                                 reached, fails the run
 ==============================  ==========================================================
 
@@ -622,18 +638,18 @@ Plusarg                                  Effect
 8.8 Results
 -----------
 
-``python3 dv/run_tests.py --block bch --jobs 2`` ran the 32 BCH cases in 31 s,
-with 75 s of CPU including the model build. The results are given below.
+``python3 dv/run_tests.py --block bch --jobs 2`` ran the 38 BCH cases. The
+results are given below.
 
 =============================  ==============================================
 Result                         Value
 =============================  ==============================================
-Cases passed                   31 of 32
+Cases passed                   37 of 38
 Case failed                    fallback_remainder: the generator finds no
                                codeblock that falls back with a nonzero
                                remainder, because a selected vector always
                                decodes to a codeword
-Codeblocks checked             802 transferred, every one equal to the model
+Codeblocks checked             879 transferred, every one equal to the model
                                and to the brute-force Chase decoder
 Largest latency                309 cycles at sink 25% (bound 1,024), 486
                                cycles after an early tlast whose completion

@@ -206,7 +206,7 @@ The figures of the Reed-Solomon block are given below.
 | Re-encoder, every word | 108 cycles | 332 cycles | stage budget 200 / 500 | `make test` (assertion `a_latency` of `rbl_reencoder` on every word of every case) |
 | Words with some vector at most t errors that are corrected (10,002 model words) | 100% | 100% | 99% | `make test` (`gain_correction_*`) |
 | Fixed-point / floating-point frame failures, 5,000 frames at 1% floating FER, 2.5 LLR steps per natural unit | 40 / 36 | 69 / 64 | within 10% | `make test` (`gain_fixed_point_*`) |
-| Line and branch coverage of the block's RTL (152 points excluded with reasons, most of them the support logic of assertions; 98.7% without) | 100%, 100% | | 90% | `make coverage` |
+| Line and branch coverage of the block's RTL (156 points excluded with reasons, most of them the support logic of assertions; 98.7% without) | 100%, 100% | | 90% | `make coverage` |
 | Cover points of the test plan hit | 18 of 18 | 18 of 18 | all | `make coverage` |
 | Mutants killed (deliberate test bugs applied to a copy) | 29 of 30 killed, and m29 marked equivalent in the table | | | `make mutants` |
 | Slot scheduler proofs (ordering, ownership, nothing lost, every word freed within 28 cycles under the stated environment) | unbounded, pass | | | `make formal` |
@@ -264,22 +264,22 @@ The figures of the BCH decoder are given below.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Top-level cases with every output beat bit-exact to the model | 32 of 33 (`bch_fallback_remainder` cannot be generated, see Known issues) | every beat | `make test` (`bch_*`) |
-| Codeblocks checked, each equal to the model and to the testbench's own brute-force Chase decoder | 802 | every codeblock | `make test` (`bch_*`) |
+| Top-level cases with every output beat bit-exact to the model | 37 of 38 (`bch_fallback_remainder` cannot be generated, see Known issues) | every beat | `make test` (`bch_*`) |
+| Codeblocks checked, each equal to the model and to the testbench's own brute-force Chase decoder | 879 | every codeblock | `make test` (`bch_*`) |
 | Output period, source always valid, random sink ready 25% | 239.9 cycles | 256 | `make test` (`bch_throughput`) |
 | Output period, source one beat every 32 cycles, random sink ready 25% | 256.4 cycles, no beat held behind the source's schedule | 256 | `make test` (`bch_latency`) |
 | Largest latency, last beat in to status beat, random sink ready 25% | 309 cycles (486 after an early tlast whose completion was pending) | 1,024 | `make test` (`bch_latency`, `bch_len_early`) |
 | Interpolation and selection, ETA 4, every candidate in S | 165 cycles | 220 | `make test` (`unit_bch_interp`) |
-| Ingest after its last row, re-encoder, recovery and output check, every codeblock of every case | within 8, 32 and 80 cycles (3, 5 and 68 by design, `doc/bch_specification.rst` section 5) | 8, 32, 80 | `make test` (budget assertions of `rbl_bch_ingest`, `rbl_bch_reencoder`, `rbl_bch_outcheck`) |
-| Vector qualifications equal to hard decoding of the vector (unit test, ETA 0 to 4) | 19,908 of 19,908 | every vector | `make test` (`unit_bch_interp`) |
+| Ingest after its last row, re-encoder, recovery and output check, every codeblock of every case | exactly 3 and 5 cycles, and within 80 cycles (68 by design, `doc/bch_specification.rst` section 5) | 8, 32, 80 | `make test` (assertions `a_done_tail` and `a_done_on_time` of `rbl_bch_ingest`, `a_done_latency` of `rbl_bch_reencoder`, the budget assertion of `rbl_bch_outcheck`) |
+| Vector qualifications equal to hard decoding of the vector (unit test, ETA 0 to 4), and to the selection rule for 256 vectors of words over GF(2^6) | 19,908 of 19,908, 256 of 256 | every vector | `make test` (`unit_bch_interp`) |
 | Codeblocks with a vector within one bit of a codeword that decode to the first such vector's codeword (10,002 model codeblocks, limits open) | 10,002 of 10,002 | 99% | `make test` (`gain_correction_bch`) |
 | Fixed-point / floating-point codeblock failures, 5,000 codeblocks at 5.80 dB, seed 4547 | 39 / 41 (4 disagree) | within 10% | `make test` (`gain_fixed_point_bch`) |
 | Eb/N0 at 1% codeblock failures, CCSDS error-correcting mode (ETA 0, CHANGE_LIMIT 1, SOFT_LIMIT 1023) | 6.55 dB | | `make bch-sweep` |
 | Eb/N0 at 1% codeblock failures, ETA 4, limits open and reset limits | 5.80 dB and 5.80 dB | | `make bch-sweep` |
 | Coding gain of ETA 4 over the CCSDS error-correcting mode at 1% | 0.75 dB | | `make bch-sweep` |
-| Line and branch coverage of the block's RTL (150 points excluded with reasons; 95.0% without) | 100%, 100% | 90% | `make coverage` |
+| Line and branch coverage of the block's RTL (162 points excluded with reasons; 95.1% without) | 100%, 100% | 90% | `make coverage` |
 | Cover points of the test plan hit | 34 of 34 | all | `make coverage` |
-| Mutants killed (deliberate test bugs applied to a copy) | 23 of 30 killed, 5 proved equivalent, 2 waived with their reasons | | `make mutants` |
+| Mutants killed (deliberate test bugs applied to a copy) | 25 of 30 killed, 5 proved equivalent | | `make mutants` |
 | Slot scheduler proofs, at the 4 stages and 4 slots of `rbl_bch_ctrl` | unbounded, pass | | `make formal` |
 | Cells after synthesis (3,695 flip-flops, no SRAM macro) | 30,474 | | `make synth-bch` |
 | Area after synthesis | 0.45 mm2 | | `make synth-bch` |
@@ -328,7 +328,7 @@ run laid out the RTL of this state or that of release 1.0.
 | ctrl | 255_223 | 1.0 | 3,687 | 59,804 | +1.000 | +1.729 | +0.445 | +0.186 | 0 | yes | pass |
 | ingest | 255_239 | this | 4,155 | 65,776 | +1.897 | +2.578 | +0.284 | +0.156 | 0 | yes | pass |
 | ingest | 255_223 | this | 7,107 | 115,477 | +2.148 | +2.706 | +0.231 | +0.155 | 0 | yes | pass |
-| interp | 255_239 | 1.0 | 19,145 | 280,103 | +1.081 | +4.068 | +0.401 | +0.142 | 0 | yes | pass |
+| interp | 255_239 | this | 19,356 | 280,367 | +2.267 | +4.503 | +0.482 | +0.166 | 0 | yes | pass |
 | interp | 255_223 | this | 27,032 | 411,974 | +1.762 | +4.341 | +0.422 | +0.150 | 0 | yes | pass |
 | outcheck | 255_239 | this | 2,866 | 98,700 | +1.626 | +2.299 | +0.476 | +0.165 | 0 | yes | pass |
 | outcheck | 255_223 | this | 4,306 | 118,189 | +1.743 | +2.355 | +0.442 | +0.150 | 0 | yes | pass |
@@ -346,14 +346,14 @@ fill cells left out, and the area includes the SRAM macros. The RTL of
 `rbl_ingest`, `rbl_interp` (with `rbl_interp_stream`), `rbl_outcheck`,
 `rbl_recover` and `rbl_select` changed in this state (resets for the
 gate-level run, the interpolator's copy cycle, the countdown-only first-beat
-test of ingest). This state laid out every changed unit of both builds again except
-`interp` of RS(255,239), and all nine pass. The run of `interp` of
-RS(255,239) was stopped in clock tree synthesis to free the machine for the
-others and has not been repeated, so its row still gives the release 1.0
-layout. The new runs laid out the RTL before it was formatted with Verible,
-before an elaboration check of `rbl_outcheck` was split in two constants and
-before an assertion was added to `rbl_lcc_top`, none of which becomes logic. The countdown-only first-beat test took the
-worst path of `ingest` of RS(255,239) from +0.384 ns to +1.897 ns. The
+test of ingest). This state laid out every changed unit of both builds
+again, and all ten pass. Nine of these runs laid out the RTL before it was formatted with
+Verible, before an elaboration check of `rbl_outcheck` was split in two
+constants and before an assertion was added to `rbl_lcc_top`, none of which
+becomes logic. The run of `interp` of RS(255,239) laid out the Reed-Solomon
+RTL of this state, and its worst setup path went from +1.081 ns in release
+1.0 to +2.267 ns. The countdown-only first-beat test took the worst path of
+`ingest` of RS(255,239) from +0.384 ns to +1.897 ns. The
 units `ctrl`, `reencoder` and `word_buf` changed only in their formatting,
 in assertions, and in `ctrl` by the generic slot scheduler and the shared APB
 slave and counter bank, each shown equal to the old logic by an unbounded
@@ -376,11 +376,13 @@ units, the layout in the table took the placement and global route of the
 last stopped run and ran detailed routing again to the end. The router's
 violation count after each pass is given below. A run that reaches zero then
 repairs antennas and routes the repaired nets again, which gives the second
-group of counts.
+group of counts. The layout of `interp` of RS(255,239) of this RTL ran to the
+end in one run, in 48 minutes on 6 cores, and its counts are given too.
 
 | Unit | Build | Router violations after each pass |
 |---|---|---|
 | interp | 255_239 | 13,027, 6,956, 6,632, 512, 0, then 13, 1, 0 |
+| interp (this RTL, one run) | 255_239 | 13,293, 7,137, 6,556, 513, 0, then 172, 18, 6, 1, 1, 0 |
 | interp | 255_223 | 18,842, 9,574, 8,734, 798, 16, 0, then 223, 33, 10, 0 |
 | reencoder | 255_239 | 10,328, 5,923, 5,461, 461, 13, 1, 1, 1, 1, 0, then 10, 0 |
 | reencoder | 255_223 | 17,091, 9,866, 8,994, 897, 19, 0, then 102, 6, 14, 0 |
@@ -406,7 +408,9 @@ below.
 The detailed router's violation count after each pass was 19,267, 9,680,
 8,906, 347, 1 and 0, then 206, 17, 24 and 0 after the antenna repair. The
 run laid out the RTL of this state before its package comments for the
-formatter were added.
+formatter, its named status widths and its later assertion changes were
+added. Yosys, reading the RTL with `SYNTHESIS` defined, gives a byte-identical
+flattened netlist of `rbl_bch_top` before and after these assertion changes.
 
 ## Known issues
 
@@ -427,9 +431,6 @@ Reed-Solomon decoder:
   ready on every other cycle in RS(255,239) (2,305 cycles). The
   specification rates latency with the sink ready on a random 75% or 40% of
   cycles, and the testbench checks the bound only there.
-- `interp` of RS(255,239) has no layout of this RTL yet (section Layout).
-  Its release 1.0 layout passed with +1.081 ns, and its RS(255,223) twin of
-  this RTL passes with +1.762 ns.
 - The hold budget of the unit boundaries (minimum input delay 0 and the
   flow's 0.2 ns hold margin) costs hold buffers on registers that take a
   boundary input directly. Clock tree synthesis inserted 3,332 of them in
@@ -468,6 +469,20 @@ Telecommand BCH decoder:
   changes at most three bits, CHANGE_LIMIT 3 to 5 accept the same
   codeblocks, and the cases `bch_undecodable` and the no-vector fallback run
   at ETA 0 and 1 only.
+  For the same reason the candidates of rank 2 and 3 (the third and fourth
+  least reliable bits) reach no output: a fault that swaps them in
+  `rbl_bch_ingest` or zeroes their flip values in `rbl_bch_reencoder` passes
+  every BCH case, and no check compares them with the model's.
+- Some registers of the BCH decoder that take part in control have no reset
+  and are loaded after a start that a reset does clear: `last_iter_r`,
+  `keep_r`, `forward_r`, `transform_r`, `stream_keep_r`, `grow_kept_r`,
+  `divide_q0_r` and `divide_q1_r` of `rbl_bch_interp`, `sel_vec_r` of
+  `rbl_bch_select`, `selected_r`, the limits, `status_r` and `tag_r` of
+  `rbl_bch_outcheck`, `selected_r`, `sf_r`, `change_count_r` and
+  `soft_distance_r` of `rbl_bch_recover`, and `beat_last_r` of
+  `rbl_bch_ingest`. `make gls-bch` resolves every output from X, but, as for
+  the Reed-Solomon registers above, a new synthesis can map one so that a
+  4-state simulation never resolves it.
 - SOFT_LIMIT 44, the largest value that rejects the noise-free tail
   sequence at every ETA, accepts every random-LLR codeblock and 85.4% of
   noisy tail sequences at 5.80 dB with ETA 4 (`make bch-soft-limit`). Where
@@ -489,50 +504,57 @@ Telecommand BCH decoder:
   testbench prints the refused cycles and the longest wait.
 - The floating-point variant of the model has no status beat and runs with
   the limits open. It serves the coding-gain comparison only.
-- The BCH testbench top repeats a few tasks of the Reed-Solomon testbench
-  top (reset, register access, reset-port checks), which `duplicates` lists.
-- Two BCH mutant rows are waived. m41 (the RAM read enable of the slots)
-  only adds reads that recovery never uses, which eqy cannot show without
-  the scheduler's invariants. m59 changes a quotient term in
-  `rbl_bch_interp_coef` that is selected only when a unified iteration grows
-  the polynomial its backward step divided, which never happened in 16,984
-  backward steps of `unit_bch_interp` nor 75,000 of the model, so that branch
-  looks unreachable. m51 is proved equivalent only with out-of-range reads
-  taken as zero (`prove.sh -z`), as Verilator takes them. The proof of m53
-  on the BCH units used Yosys equiv_induct, and the row is killed by the
-  Reed-Solomon case `lcc_255_239_smoke`.
-- The Reed-Solomon testbench's watchdog counts the APB probes of
-  `+probe_every=1` as progress, so a hang in `lcc_255_239_counters` reaches
-  the wall-clock limit instead. The mutant m62 therefore names
-  `lcc_255_239_smoke`.
+- The top-level and gate-level testbenches of both blocks share their clock,
+  port checks, watchdog, expected-file reading, beat comparison and input
+  port rules, but each still declares its own DUT wiring and bus-model
+  instances and writes its own reset and register tasks, which `duplicates`
+  lists. The BCH and Reed-Solomon control units wrap `rbl_slot_sched` in the
+  same 20-line four-stage adapter, which a shared wrapper could serve.
+- m59 changes a quotient term in `rbl_bch_interp_coef` that no binary
+  codeblock reaches: a unified iteration never grows the polynomial its
+  backward step divided, because each toggle changes the parity of the test
+  vector and with it the difference of the two weights. `unit_bch_interp`
+  kills it with 16 codeblocks whose
+  points come from words over GF(2^6), so the line is tested as a unit but is
+  dead in the block. m41 (the RAM enable of the slots) only adds reads that
+  recovery never uses, and it is killed by the testbench assertion
+  `a_slot_owner_only`, which reads the slot arrays' enables by hierarchical
+  reference. m51 is proved equivalent only with out-of-range reads taken as
+  zero (`prove.sh -z`), as Verilator takes them. The proof of m53 on the BCH
+  units used Yosys equiv_induct, and the row is killed by the Reed-Solomon
+  case `lcc_255_239_smoke`.
+- `rbl_bch_ingest` declares its types in the module rather than in a
+  package, and decodes the 2-bit `end_kind` with literal case labels instead
+  of named values.
 
 ## What was run
 
 This state was checked by `.ci/run` on a clean clone with an empty HOME,
-before its last README commit: `make lint` (format check, Verilator and
-slang on both Reed-Solomon builds and the BCH decoder), `make elab`,
-`make formal`, `make test` (123 passed, and the known failures
+before its last README and verification plan commit: `make lint` (format
+check, Verilator and slang on both Reed-Solomon builds and the BCH decoder),
+`make elab`, `make formal`, `make test` (128 passed, and the known failures
 `gain_fixed_point_255_239` and `bch_fallback_remainder`), `make coverage`
 (both blocks at 100% / 100% with their exclusions, 18 of 18 and 34 of 34
-cover points) and `make mutants` (52 killed, 6 rows proved equivalent and 2
-waived, of 60). It took 10 minutes of wall time on 8 cores, with several
-layout runs going beside it, and 53 minutes of processor time. Half the
-processor time, about 27 minutes, is the least that a 2-core machine needs,
-so the 30-minute aim is met with little margin. The steps took 8, 12, 22,
-203, 125 and 218 s of wall time.
+cover points) and `make mutants` (54 killed and 6 rows proved equivalent, of
+60). It took 8 minutes of wall time on 8 cores and 55 minutes of processor
+time. Half the processor time, about 28 minutes, is the least that a 2-core
+machine needs, so the 30-minute aim is met with little margin. The steps
+took 7, 11, 17, 170, 92 and 181 s of wall time.
 
 The BCH figures of `make bch-sweep`, `make bch-scale` and
-`make bch-soft-limit` come from one run each of the committed model. `make
-synth` of both Reed-Solomon builds, `make gls`, `make synth-bch` and
-`make gls-bch` ran on the RTL of this state before its last assertion and
-testbench commits, which synthesis does not read. The Reed-Solomon mutant
+`make bch-soft-limit` come from one run each of the committed model.
+`make synth-bch` and `make gls-bch` ran on the RTL and testbenches of this
+state. `make synth` of both Reed-Solomon builds ran on the Reed-Solomon RTL
+before its last assertion commit, which synthesis does not read, and
+`make gls` ran with the gate-level testbench of this state on a netlist of
+the same Reed-Solomon RTL. The Reed-Solomon mutant
 m29 was proved equivalent by `dv/mutants/prove.sh` for NSYM 16 and 32 in
 release 1.0, and its line has not changed. The BCH rows marked equivalent
 were proved by `dv/mutants/prove.sh` for the parameters of the shipped
 build. `make scale` was not run again, and its pick does not depend on the
 RTL.
 
-Not run: the layouts listed as not run under Layout, the gate-level
+Not run: the gate-level
 simulation of a routed netlist, the RS(255,223) netlist in Icarus, DRC and
 LVS sign-off decks outside the flow's own router checks, and the layout of
 the Reed-Solomon block whole.
