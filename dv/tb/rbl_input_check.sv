@@ -57,11 +57,6 @@ module rbl_input_check
 
   int unsigned      stage3_cycle                  [          $];
 
-  // Copies of the port state that the testbench top reads
-  bit               have_previous = 1'b0;
-  int unsigned      pending = 0;
-  int unsigned      window_hits = 0;
-
   // ---------------------------------------------------------------------------
   // Tallies
   // ---------------------------------------------------------------------------
@@ -87,10 +82,6 @@ module rbl_input_check
     void'($value$plusargs("reset_in=%s", reset_in));
     if (reset_in != "" && reset_in != "drop") tb_error($sformatf("unknown +reset_in=%s", reset_in));
   end
-
-  function automatic int unsigned opening();
-    return port.opening();
-  endfunction
 
   function automatic int unsigned rise_cycle();
     int unsigned rise;
@@ -234,9 +225,6 @@ module rbl_input_check
       setup_seen = i_psel && !i_penable;
       port.end_cycle(i_s_tready);
     end
-    have_previous = port.have_previous;
-    pending       = port.pending;
-    window_hits   = port.window_hits;
   end
 
   // ---------------------------------------------------------------------------

@@ -994,8 +994,8 @@ module rbl_tb_top
   // Cycle in which the window of the next completion opens, zero when no
   // frame has completed since reset
   function automatic int unsigned window_opening();
-    if (!u_input_check.have_previous) return 0;
-    return u_input_check.opening();
+    if (!u_input_check.port.have_previous) return 0;
+    return u_input_check.port.opening();
   endfunction
 
   function automatic bit can_place(input int lead);
@@ -1106,8 +1106,8 @@ module rbl_tb_top
       tb_error($sformatf("%0d of %0d held resets met the beat inside the block, both kinds due",
                          held_inside, held_resets));
     if (edge_mode == "") return;
-    if (u_input_check.window_hits == 0) tb_error("no beat N_s-1 was taken at the window opening");
-    if (u_input_check.pending == 0) tb_error("no early tlast came before the window opened");
+    if (u_input_check.port.window_hits == 0) tb_error("no beat N_s-1 was taken at the window opening");
+    if (u_input_check.port.pending == 0) tb_error("no early tlast came before the window opened");
     if (edge_mode == "window" && u_input_check.early_at_opening == 0)
       tb_error("no early tlast came within a cycle of the window opening");
     if (edge_mode == "stall" && u_input_check.opening_stalls == 0)
