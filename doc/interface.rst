@@ -177,7 +177,8 @@ ETA is refused. Offsets are decoded in full, so an offset that is not one of
 the table below (0x001, for example) is unmapped. i_pprot is ignored. Every
 access phase must follow a setup phase sampled with i_rst_n high. An access
 phase without one changes nothing, reads zero and completes with o_pslverr
-high. The register map is given below.
+high. An access phase held through a reset counts as one without a setup
+phase. The register map is given below.
 
 =======  ==============  ====  ==============  ================================================
 Offset   Name            Type  Reset           Fields

@@ -112,8 +112,16 @@ Bits of a register that the table does not name read 0 and are ignored on
 writes. The counters are 32 bits wide and wrap. A write to RATE above 4, to
 LOCK_WINDOW below 32, to a read-only register, or to an address the table
 does not list, and a read of an address the table does not list, completes
-with PSLVERR and changes nothing. Every access completes in its first
-access cycle (``o_pready`` is high in every cycle out of reset).
+with PSLVERR and changes nothing. The range checks apply to the named
+field, so a write of 0x12 to RATE selects rate 3/4 and a write of 0x1010 to
+LOCK_WINDOW is refused. Every access completes in its first access cycle
+(``o_pready`` is high in every cycle out of reset). An access phase whose
+setup phase was not sampled with ``i_rst_n`` high, or that was held through
+a reset, reads zero, changes nothing and completes with PSLVERR.
+
+A read or SNAPSHOT whose access phase is in cycle c counts the events of the
+cycles up to c - 2, and STATUS shows the block as it stood after cycle
+c - 2.
 
 STATUS.idle is set when no stream is in progress, no flush step is owed and
 every LLR has left the output port. STATUS.locked is the lock state of the
@@ -131,6 +139,8 @@ Events in one cycle                                 Outcome
 ==================================================  =============================================
 SNAPSHOT write and a counter increment              the shadow takes the count before the
                                                     increment, the counter takes it
+Counter or STATUS read and a port event             the read returns the value before the event,
+                                                    and also for an event one cycle earlier
 A settings write and a stream's first beat          the stream takes the old value
 SLIP write and a step formed in that cycle          the slip applies to the next step
 Requested and automatic slip at one step            one slip, counted once
@@ -147,7 +157,7 @@ the registers and the counters. It holds ``o_s_axis_tready``,
 of the delay line, which are counted as flush steps until 66 steps have been
 written after reset. In every cycle in which ``i_rst_n`` is low no port
 accepts or offers a transfer. ``o_s_axis_tready`` is high already in the
-cycle in which ``i_rst_n`` rises, so in the first cycle after reset the input
-stream may accept a first beat and an APB access completes normally. A
-stream in progress at reset is lost with its LLRs not yet transferred, and
-the next beat starts a new stream.
+cycle in which ``i_rst_n`` rises, so the input stream may accept a first
+beat in that cycle, and an APB access whose setup phase is in that cycle
+completes normally in the next. A stream in progress at reset is lost with
+its LLRs not yet transferred, and the next beat starts a new stream.

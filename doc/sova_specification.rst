@@ -105,7 +105,10 @@ reset or after a beat with tlast, and ends with a beat with tlast. Ingest
 takes the received symbols in order into a symbol buffer and forms steps.
 The pattern position is 0 at the first step of each stream and advances by
 one per step, modulo the steps per period. A step takes, in order, the
-symbols its pattern position transmits. At tlast a last step that lacks
+symbols its pattern position transmits. Ingest forms a step in the first
+cycle in which all its symbols have been accepted (a beat counts in the
+cycle of its transfer), the step before it has been formed in an earlier
+cycle and a credit is available (section 4.3). At tlast a last step that lacks
 symbols takes LLR 0 for them, and a step with no received symbol at all is
 not formed. The steps of a stream are numbered from 0 (the stream step
 index). After the last step FLUSH_STEPS = L + U + BEST_LAT = 98 flush
@@ -130,8 +133,12 @@ and an automatic slip at the same step are one slip. A slip is applied when
 ingest would form its step. A slip due when the stream has ended and one
 symbol is left is dropped, and that symbol forms the last step, so the
 stream always ends with a step that carries its last flag. A requested slip
-written from the cycle in which a stream's last step is formed until its
-last flush step is issued is dropped and not counted.
+written from the cycle in which a stream's last step is formed up to and
+including the cycle in which its last flush step is issued, the cycle before
+tready rises, is dropped and not counted. A slip written from the next cycle
+on applies to the next step formed after the cycle of its write, which is
+the first step of the next stream unless that step is formed in that same
+cycle.
 
 Every applied slip increments SLIPS and marks its step as the first of a
 new epoch. The phase of a stream is the number of slips applied in it,
@@ -175,16 +182,16 @@ sign of the 10-bit difference, with ties to the lower index.
 
 Each state s holds a register R1[s] of L bits, bit 0 the newest. At every
 step R1[s] becomes ((R1[p] << 1) OR (s AND 1)) modulo 2^L, with p the
-predecessor chosen by D[s]. After reset the registers read as zero: the
-ML bits given out during the first L + 1 steps after reset are 0, and the RTL
-forces them to 0 with a counter that reset clears, instead of clearing the
+predecessor chosen by D[s]. After reset the registers read as zero, so the
+ML bits of the global steps before step 0 are 0, and u_0 is the first bit
+taken from a survivor path. The RTL gives out zeros for the first L + 1
+issued steps with a counter that reset clears, instead of clearing the
 64 x 64 register bits.
 
 Steps are counted from reset over every issued step, real and flush (the
 global step k). After step k, bit L - 1 of R1[best_k], with best_k the best
 state of step k, is the ML bit u of global step k - L + 1. The ML bits form
-one sequence across streams. Before the first L - 1 steps after reset it
-starts with the zero bits of the cleared registers. The ML state of step j
+one sequence across streams. The ML state of step j
 is S_j = u_j + 2 u_(j-1) + ... + 32 u_(j-5) over that sequence.
 
 3.6 Delay line and update

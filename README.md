@@ -746,9 +746,6 @@ Soft-output Viterbi decoder:
   the LLR values are checked by the bit-exact simulations only. The proofs
   of the stream file assume the step pipe and credit bookkeeping proved in
   the credit file.
-- The counters count an event in the cycle after it, and STATUS is one cycle
-  behind its inputs. A SLIP write reaches ingest one cycle after its access.
-  The interface states the outcomes at the ports, not these lags.
 - The register unit testbenches share their APB driver, response checks
   and counter model (`dv/unit/rbl_unit_apb.svh`), but `rbl_sova_ctrl`
   repeats the counter read map of `rbl_apb_regs` and `rbl_bch_regs` around
