@@ -215,6 +215,7 @@ module rbl_sova_scoreboard
   bit in_open = 1'b0;
   int in_rate = 0;
   bit stream_gap[int];
+  int unsigned stream_first_cycle[int];
   int unsigned stream_tlast_cycle[int];
 
   // output side
@@ -285,6 +286,7 @@ module rbl_sova_scoreboard
     if (steps_at_beat.exists(beat)) steps_in += steps_at_beat[beat];
     if (!in_open) begin
       in_open = 1'b1;
+      stream_first_cycle[in_stream] = i_cycle;
       if (in_stream < stream_count) in_rate = stream_rate[in_stream];
     end
     if (last) begin
@@ -437,34 +439,78 @@ module rbl_sova_scoreboard
                          stream_count));
   endfunction
 
-  // Steps per cycle of a stream with the source valid throughout, from the
-  // beat of its first step's last symbol to that of its last step
-  function automatic real steps_per_cycle(int stream);
-    int first_beat;
-    int last_beat;
-    int count;
-    count = stream_map_count[stream];
-    if (stream_cut[stream] || stream_gap.exists(stream) || count < TPUT_MIN_STEPS) return -1.0;
-    first_beat = step_beat[stream_map_first[stream]];
-    last_beat  = step_beat[stream_map_first[stream]+count-1];
-    if (last_beat >= accept_cycle.size() || accept_cycle[last_beat] == accept_cycle[first_beat])
-      return -1.0;
-    return real'(count - 1) / real'(accept_cycle[last_beat] - accept_cycle[first_beat]);
+  // Cycles from a stream's first beat to its tlast beat, both counted, or -1
+  // when the stream is cut, has a source gap or is short
+  function automatic int span_cycles(int stream);
+    if (stream_cut[stream] || stream_gap.exists(stream) || stream_map_count[stream] < TPUT_MIN_STEPS
+        || !stream_first_cycle.exists(stream) || !stream_tlast_cycle.exists(stream))
+      return -1;
+    return int'(stream_tlast_cycle[stream] - stream_first_cycle[stream]) + 1;
   endfunction
 
-  // Worst rate over the measurable streams of the given rates, -1 if none
-  function automatic real report_rates(bit rate_mask[RATE_COUNT]);
-    real value;
-    real worst;
-    worst = -1.0;
-    for (int s = 0; s < stream_count; s++) begin
-      value = steps_per_cycle(s);
-      if (value < 0.0) continue;
-      tb_info($sformatf("stream %0d rate %s: %0d steps at %0.4f steps per cycle", s,
-                        RATE_TEXT[stream_rate[s]], stream_map_count[s], value));
-      if (rate_mask[stream_rate[s]] && (worst < 0.0 || value < worst)) worst = value;
+  // Per-rate results of report_rates
+  bit  rate_present[RATE_COUNT];
+  bit  rate_measured[RATE_COUNT];
+  real rate_least[RATE_COUNT];
+  int  rate_margin[RATE_COUNT];
+
+  function automatic string rate_text(int rate);
+    return RATE_TEXT[rate];
+  endfunction
+
+  function automatic string rate_names(bit mask[RATE_COUNT]);
+    string text;
+    text = "";
+    foreach (mask[r]) begin
+      if (!mask[r]) continue;
+      if (text.len() > 0) text = {text, ", "};
+      text = {text, RATE_TEXT[r]};
     end
-    return worst;
+    if (text.len() == 0) text = "none";
+    return text;
+  endfunction
+
+  // Every measurable stream against its steps plus the allowances for its ends
+  // and its slips. A stream over the bound is an error when check is set.
+  function automatic void report_rates(int end_cycles, int slip_cycles, bit check);
+    int  steps;
+    int  cycles;
+    int  bound;
+    int  margin;
+    real value;
+    foreach (rate_present[r]) begin
+      rate_present[r]  = 1'b0;
+      rate_measured[r] = 1'b0;
+    end
+
+    for (int s = 0; s < stream_count; s++) begin
+      rate_present[stream_rate[s]] = 1'b1;
+      cycles = span_cycles(s);
+      if (cycles < 0) continue;
+      steps  = stream_map_count[s];
+      bound  = steps + end_cycles + slip_cycles * stream_slips[s];
+      margin = bound - cycles;
+      value  = real'(steps) / real'(cycles);
+      tb_info($sformatf(
+              "stream %0d rate %s: %0d steps and %0d slips in %0d cycles, first to tlast beat, %0.4f steps per cycle, bound %0d, margin %0d",
+              s,
+              RATE_TEXT[stream_rate[s]],
+              steps,
+              stream_slips[s],
+              cycles,
+              value,
+              bound,
+              margin
+              ));
+      if (check && margin < 0)
+        tb_error($sformatf("stream %0d rate %s: %0d steps took %0d cycles, at most %0d allowed", s,
+                           RATE_TEXT[stream_rate[s]], steps, cycles, bound));
+      if (!rate_measured[stream_rate[s]] || value < rate_least[stream_rate[s]])
+        rate_least[stream_rate[s]] = value;
+      if (!rate_measured[stream_rate[s]] || margin < rate_margin[stream_rate[s]])
+        rate_margin[stream_rate[s]] = margin;
+      rate_measured[stream_rate[s]] = 1'b1;
+    end
   endfunction
 
 endmodule

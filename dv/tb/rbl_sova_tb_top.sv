@@ -15,7 +15,17 @@ module rbl_sova_tb_top
   localparam int WATCHDOG_CYCLES = 4_000;
   localparam int QUIET_CYCLES    = 32;
   localparam int IDLE_POLLS      = 64;
-  localparam real TPUT_FLOOR     = 0.99;
+
+  // Cycles allowed over one per step, per stream. A stream's span runs from
+  // its first beat to its tlast beat, and at one step per cycle N steps fill
+  // at most N cycles of it, because every step is formed after the beat that
+  // completes it. One cycle is allowed at each end for a step taken from part
+  // of a beat, as at a punctured rate or a one-symbol tlast beat.
+  localparam int TPUT_END_CYCLES = 2;
+
+  // A slip discards a received symbol, and at rate 1/2 a beat carries only
+  // the two symbols of one step, so every applied slip may cost a cycle.
+  localparam int TPUT_SLIP_CYCLES = 1;
 
   localparam logic [APB_DATA_W-1:0] BUILD_ID_VALUE =
       APB_DATA_W'(SURVIVOR_L) | (APB_DATA_W'(UPDATE_U) << 8) | (APB_DATA_W'(CONSTRAINT_K) << 16)
@@ -678,8 +688,8 @@ module rbl_sova_tb_top
   // ===========================================================================
   task automatic report_measurements(input bit latency_checked);
     real worst;
+    int  margin;
     bit  checked_rates[RATE_COUNT];
-    foreach (checked_rates[i]) checked_rates[i] = i == int'(RATE_1_2) || i == int'(RATE_7_8);
 
     tb_info($sformatf("beats out %0d, LLRs owed max %0d, sink ready %0d of %0d cycles",
                       u_scoreboard.beats_out, u_scoreboard.owed_max, u_sink.ready_cycles,
@@ -694,14 +704,27 @@ module rbl_sova_tb_top
     tb_info($sformatf("drain max %0d cycles after tlast (bound %0d, %0s)", u_scoreboard.drain_max,
                       DRAIN_BOUND, latency_checked ? "checked" : "not checked"));
 
-    worst = u_scoreboard.report_rates(checked_rates);
-    if (worst < 0.0) tb_info("throughput not measured at rate 1/2 or 7/8");
-    else tb_info($sformatf("throughput %0.4f steps per cycle, least at rate 1/2 and 7/8", worst));
-    if (tput_check) begin
-      if (worst < 0.0) tb_error("throughput check requested but no stream measurable");
-      else if (worst < TPUT_FLOOR)
-        tb_error($sformatf("throughput %0.4f steps per cycle, target 1", worst));
+    // Throughput of every rate in the case
+    u_scoreboard.report_rates(TPUT_END_CYCLES, TPUT_SLIP_CYCLES, tput_check);
+    foreach (checked_rates[r]) checked_rates[r] = tput_check && u_scoreboard.rate_present[r];
+    worst  = -1.0;
+    margin = 0;
+    foreach (u_scoreboard.rate_measured[r]) begin
+      if (u_scoreboard.rate_measured[r]) begin
+        if (worst < 0.0 || u_scoreboard.rate_margin[r] < margin)
+          margin = u_scoreboard.rate_margin[r];
+        if (worst < 0.0 || u_scoreboard.rate_least[r] < worst) worst = u_scoreboard.rate_least[r];
+      end else if (checked_rates[r]) begin
+        tb_error($sformatf("throughput check requested but no stream of rate %s measurable",
+                           u_scoreboard.rate_text(r)));
+      end
     end
+    tb_info($sformatf("throughput measured at rates %s, checked at rates %s",
+                      u_scoreboard.rate_names(u_scoreboard.rate_measured),
+                      u_scoreboard.rate_names(checked_rates)));
+    if (worst >= 0.0)
+      tb_info($sformatf("throughput %0.4f steps per cycle, least margin %0d cycles", worst,
+                        margin));
 
     if (resets_done > 0)
       tb_info($sformatf("%0d resets, %0d first beats and %0d accesses in the first cycles out",
