@@ -349,8 +349,14 @@ The targets of the block are given in the table below.
 ==================================================  ========================================
 Figure                                              Target
 ==================================================  ========================================
-Steps per cycle, source always valid, random sink   1, at rate 1/2 and 7/8
-ready 25%
+Steps per cycle                                     1 at every rate. With the source valid
+                                                    on every cycle and the sink ready on a
+                                                    random 25% of cycles, a stream of N
+                                                    steps and S slips spans at most
+                                                    N + 2 + S cycles from its first beat to
+                                                    its tlast beat, both counted (make test,
+                                                    cases sova_random_r0, sova_throughput,
+                                                    sova_random_r4 and sova_lock_loss)
 Latency, last symbol of a step to its LLR on the    at most L + U + 32 = 128 cycles
 port, input valid and sink ready every cycle
 Last LLR after the beat with tlast, sink ready      at most L + U + 64 = 160 cycles

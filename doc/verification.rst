@@ -807,7 +807,12 @@ the latency from the beat that holds a step's last symbol to the beat that
 carries its LLR, and fails above L + U + 32 = 128 cycles, and the cycles from
 the tlast beat in to the tlast beat out, failing above 160. Cases with
 ``+tput_check`` hold the source always valid and the sink ready on a random
-25% of cycles and fail below 0.99 steps per cycle.
+25% of cycles. Every stream of at least 256 steps without a source gap or a
+reset is measured from its first beat to its tlast beat, both counted, and
+the case fails when a stream takes more cycles than the bound of the
+Soft-Output Viterbi Decoder Specification, section 5, or when a rate of the
+case has no measured stream. The log names the rates measured and checked
+and gives each stream's steps, slips, cycles and margin.
 
 9.4 Cases
 ---------
@@ -842,6 +847,8 @@ sova_reset             reset in mid-stream and during a stall, then a beat and
                        an APB access in the first cycle after reset
 sova_long_stream       one stream of 66,000 steps, past the 16-bit step counter
 sova_random_r0 .. r4   long noisy streams of each rate with backpressure
+sova_throughput        long noisy streams of rates 2/3, 3/4 and 5/6 with the
+                       source always valid and the throughput checked
 sova_slip_edges        a SLIP write during the flush, dropped, and a requested
                        slip on the step of an automatic one
 sova_slip_last_symbol  a slip due at the only symbol left at a stream's end,

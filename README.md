@@ -202,9 +202,10 @@ Soft-output Viterbi decoder:
   path metrics, a pipelined best-state tree, a delay line of decisions and
   metric differences in ten 64 x 64 SRAM macros (two steps per row, read and
   write on alternate steps), and a reliability update over U = 32 steps.
-- One trellis step per cycle (80 Mbit/s of decoded bits) at every rate, two
-  symbols per input beat, eight LLRs per output beat with the valid count in
-  tuser.
+- One trellis step per cycle (80 Mbit/s of decoded bits) at every rate,
+  checked by `make test` at all five rates with the sink ready on 25% of
+  cycles, two symbols per input beat, eight LLRs per output beat with the
+  valid count in tuser.
 - Streams end with a flush of L + U + 2 steps, so a stream of N steps gives
   exactly N LLRs. Backpressure is taken by credit on the output FIFO of 128
   LLRs, and tready comes from a register.
@@ -393,7 +394,7 @@ The figures of the soft-output Viterbi decoder are given below.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Top-level cases with every output beat bit-exact to the model | 43 of 43 | every beat | `make test` (`sova_*`) |
-| Steps per cycle, source always valid, random sink ready 25%, rate 1/2 and 7/8 | 1.0000 and 1.0002 | 1 | `make test` (`sova_random_r0`, `sova_random_r4`) |
+| Cycles from a stream's first beat to its tlast beat for N steps and S slips, source always valid, random sink ready 25%, 14 streams of 776 to 5,000 steps at the five rates | N at rate 1/2 (N + 1 with 2 slips), N - 3 to N - 1 at 2/3, 3/4, 5/6 and 7/8, least margin 2 cycles | at most N + 2 + S (1 step per cycle) | `make test` (`sova_random_r0`, `sova_throughput`, `sova_random_r4`, `sova_lock_loss`) |
 | Largest latency, last symbol of a step to its LLR, source valid and sink ready every cycle | 117 cycles | 128 (L + U + 32) | `make test` (`sova_*` without backpressure) |
 | Last LLR after the tlast beat, sink ready every cycle | at most 110 cycles | 160 (L + U + 64) | `make test` |
 | LLR signs equal to the full-traceback Viterbi decoder, 10^6 bits at its 10^-4 Eb/N0 (3.45 dB at rate 1/2, 5.35 dB at 7/8), seed 7411 | 99.998% and 99.964% | 99.9% | `make test` (`gain_agreement_sova`) |
