@@ -393,7 +393,7 @@ The figures of the soft-output Viterbi decoder are given below.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Top-level cases with every output beat bit-exact to the model | 43 of 43 | every beat | `make test` (`sova_*`) |
+| Top-level cases with every output beat bit-exact to the model | 44 of 44 | every beat | `make test` (`sova_*`) |
 | Cycles from a stream's first beat to its tlast beat for N steps and S slips, source always valid, random sink ready 25%, 14 streams of 776 to 5,000 steps at the five rates | N at rate 1/2 (N + 1 with 2 slips), N - 3 to N - 1 at 2/3, 3/4, 5/6 and 7/8, least margin 2 cycles | at most N + 2 + S (1 step per cycle) | `make test` (`sova_random_r0`, `sova_throughput`, `sova_random_r4`, `sova_lock_loss`) |
 | Largest latency, last symbol of a step to its LLR, source valid and sink ready every cycle | 117 cycles | 128 (L + U + 32) | `make test` (`sova_*` without backpressure) |
 | Last LLR after the tlast beat, sink ready every cycle | at most 110 cycles | 160 (L + U + 64) | `make test` |
