@@ -98,7 +98,7 @@ module rbl_axis_source #(
   // ---------------------------------------------------------------------------
   // tready comes from a register, so the value seen at the drive point holds
   // for the rest of the cycle. Its reset term can still rise at that point,
-  // which is safe only because both testbenches release reset with tvalid low.
+  // so a beat held through reset must not be combined with wobble.
   function automatic void present();
     if (wobble && i_tready !== 1'b1) begin
       wobble_cycles++;

@@ -151,6 +151,7 @@ module rbl_scoreboard
 
   task automatic note_frame_start(input logic [TAG_W-1:0] tag, input int eta, input int ns,
                                   input int unsigned cycle);
+    if (input_tag.size() == held_word) check_held_frame(eta, ns, cycle);
     input_tag.push_back(tag);
     input_start_cycle.push_back(cycle);
     input_eta.push_back(eta);
@@ -170,12 +171,26 @@ module rbl_scoreboard
   // A reset loses every word whose status beat has not been transferred. Each
   // beat of a word cut inside its output has already been compared, and the
   // word is then dropped without its word checks. Pacing and the counter model
-  // restart in the first cycle out of reset.
+  // restart in first_cycle, the first cycle out of reset, or the cycle in
+  // which i_rst_n rose when a first beat was held through the reset.
   int unsigned count_from = 0;
   int words_lost = 0;
   int partial_drops = 0;
+  int held_word = -1;
+  int unsigned held_cycle = 0;
+  int held_frames = 0;
+  int held_out = 0;
+  bit held_index[int];
 
-  task automatic drop_for_reset(input int next_word, input int unsigned first_cycle);
+  task automatic drop_for_reset(input int next_word, input int unsigned first_cycle,
+                                input bit beat_held = 1'b0);
+    held_word  = beat_held ? next_word : -1;
+    held_cycle = first_cycle;
+    if (beat_held && input_tag.size() != next_word)
+      tb_error($sformatf("reset with a held beat after %0d frames, %0d noted", next_word,
+                         input_tag.size()));
+    if (beat_held && next_word >= word_count)
+      tb_error("first beat held through reset, but no word left to expect");
     if (beat_index > 0) partial_drops++;
     words_lost += next_word - words_out;
     words_out  = next_word;
@@ -186,6 +201,21 @@ module rbl_scoreboard
     count_from = first_cycle;
     interp_start_cycle.delete();
   endtask
+
+  // The frame after a reset whose first beat was held through it must be
+  // accepted in the cycle in which i_rst_n rose, and the registers then hold
+  // their reset values.
+  function automatic void check_held_frame(input int eta, input int ns, input int unsigned cycle);
+    held_index[input_tag.size()] = 1'b1;
+    held_word = -1;
+    held_frames++;
+    if (cycle != held_cycle)
+      tb_error($sformatf("word %0d held through reset taken in cycle %0d, i_rst_n rose in %0d",
+                         input_tag.size(), cycle, held_cycle));
+    if (eta != ETA_MAX || ns != 255)
+      tb_error($sformatf("word %0d held through reset expects ETA %0d N_s %0d, not the reset values",
+                         input_tag.size(), eta, ns));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Run state
@@ -327,6 +357,12 @@ module rbl_scoreboard
     end
 
     check_correction(word, status);
+
+    // a one-beat frame is always short of N_s
+    if (held_index.exists(word)) begin
+      held_out++;
+      if (!status.len_err) tb_error($sformatf("%s: one-beat frame without len_err", name));
+    end
 
     // status against the W line
     if (status.success != exp_success[word][0] || status.selected != exp_selected[word][0]

@@ -27,16 +27,20 @@ module rbl_tb_host
   // throughout reset, neither of which may be taken. Returns at the drive
   // point in which i_rst_n rises, so an access started by the caller has its
   // access phase in the first cycle out of reset.
+  //
+  // With keep_beat set, the beat that the source already offers stays on the
+  // bus through reset and into the cycle in which i_rst_n rises, where the
+  // block can take it. The caller waits for its handshake.
   task automatic apply_reset(input int cycles, input logic [ADDR_W-1:0] hold_addr,
-                             input logic [DATA_W-1:0] hold_data);
+                             input logic [DATA_W-1:0] hold_data, input bit keep_beat = 1'b0);
     o_rst_n = 1'b0;
-    u_source.offer('1, '1, 1'b0);
+    if (!keep_beat) u_source.offer('1, '1, 1'b0);
     u_apb.hold_write(hold_addr, hold_data);
     repeat (cycles) begin
       @(posedge i_clk);
       #1;
     end
-    u_source.idle(0);
+    if (!keep_beat) u_source.idle(0);
     u_apb.release_bus();
     o_rst_n = 1'b1;
   endtask

@@ -273,8 +273,11 @@ module rbl_tb_top
     if (edge_mode != "" && edge_mode != "window" && edge_mode != "stall")
       tb_error($sformatf("unknown +edge_mode=%s", edge_mode));
     if (reset_mode != "" && reset_mode != "idle" && reset_mode != "frame" && reset_mode != "output"
-        && reset_mode != "full" && reset_mode != "mixed" && reset_mode != "held")
+        && reset_mode != "full" && reset_mode != "mixed" && reset_mode != "held"
+        && reset_mode != "rising")
       tb_error($sformatf("unknown +reset_mode=%s", reset_mode));
+    if (reset_mode == "rising" && src_wobble)
+      tb_error("+src_wobble would change a beat held through reset in the cycle it is taken");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -714,16 +717,23 @@ module rbl_tb_top
   // Resets the block from a drive point. Returns at the drive point of the
   // cycle before the first cycle out of reset.
   task automatic reset_traffic(input string where);
-    int          eta;
-    int          ns;
-    int unsigned first;
     tb_info($sformatf("reset %s, %0d frames in, %0d words out", where, frames_started,
                       u_scoreboard.words_out));
     if (reset_snapshot) snapshot_before_reset();
     u_host.apply_reset($urandom_range(6, 1), REG_ETA, 32'h0);
+    restart_after_reset(1'b0);
+  endtask
+
+  // From the drive point in which i_rst_n rises. The first access goes in the
+  // next cycle, and so does the first beat unless one was held through the
+  // reset, which is then due in this cycle.
+  task automatic restart_after_reset(input bit beat_held);
+    int          eta;
+    int          ns;
+    int unsigned first;
     u_sink.hold(1'b0);
     first = cycle + 1;
-    u_scoreboard.drop_for_reset(frames_started, first);
+    u_scoreboard.drop_for_reset(frames_started, beat_held ? cycle : first, beat_held);
     counted_word = frames_started;
     resets_done++;
     first_beat_due = 0;
@@ -741,8 +751,10 @@ module rbl_tb_top
       fork
         check_after_reset(first);
       join_none
-      first_beat_due = first;
-      first_beats_due++;
+      if (!beat_held) begin
+        first_beat_due = first;
+        first_beats_due++;
+      end
     end
   endtask
 
@@ -760,6 +772,92 @@ module rbl_tb_top
     if (in_flight < SLOT_COUNT)
       tb_error($sformatf("first beat refused with only %0d words in flight", in_flight));
     full_statuses++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // First beat held through reset
+  // ---------------------------------------------------------------------------
+  // reset lengths in turn
+  int rising_lengths[4] = '{1, 3, 2, 6};
+  int rising_resets     = 0;
+  int rising_leads      = 0;
+  int rising_beats      = 0;
+
+  // A one-beat frame that the model decoded with the reset values of ETA and
+  // NS, the settings that the block samples with a beat taken after reset
+  function automatic bit can_hold(input int item);
+    return item_last[item] && current_eta == ETA_MAX && current_ns == 255;
+  endfunction
+
+  // First cycle in which the ready rules no longer hold tready low before a
+  // first beat, or the present cycle when they do not hold it low now
+  function automatic int unsigned ready_low_until();
+    if (u_input_check.port.state != rbl_tb_check_pkg::INPUT_IDLE
+        || !u_input_check.port.have_previous || u_input_check.rise_cycle() < cycle)
+      return cycle;
+    return u_input_check.rise_cycle();
+  endfunction
+
+  // Offers the first beat of a one-beat frame, keeps it on the bus through a
+  // reset and expects it taken in the cycle in which i_rst_n rises. Before
+  // the reset the beat waits only in cycles in which the ready rules hold
+  // tready low, some of them at random, none or all, in turn.
+  task automatic reset_holding_first(input int item, output int unsigned accepted);
+    int          lead;
+    int          length;
+    int          gaps;
+    int unsigned rise;
+    bit          taken;
+
+    if (reset_snapshot) snapshot_before_reset();
+    lead = int'(ready_low_until() - cycle);
+    case (rising_resets % 3)
+      0: if (lead > 1) lead = $urandom_range(lead, 1);
+      1: lead = 0;
+      default: ;
+    endcase
+    length = rising_lengths[rising_resets%4];
+    rising_resets++;
+    if (lead > 0) rising_leads++;
+    tb_info($sformatf(
+            "reset in cycle %0d for %0d cycles, first beat offered %0d cycles before, %0d frames in, %0d words out",
+            cycle + lead,
+            length,
+            lead,
+            frames_started,
+            u_scoreboard.words_out
+            ));
+
+    u_source.offer(item_data[item], item_user[item], item_last[item]);
+    taken = 1'b0;
+    repeat (lead) begin
+      @(negedge clk);
+      if (s_tready === 1'b1) begin
+        taken    = 1'b1;
+        accepted = cycle;
+      end
+      @(posedge clk);
+      #1;
+      if (taken) break;
+    end
+    if (taken) begin
+      u_source.idle(0);
+      tb_error($sformatf("first beat to be held through reset taken in cycle %0d, before the reset",
+                         accepted));
+      return;
+    end
+
+    u_host.apply_reset(length, REG_ETA, 32'h0, 1'b1);
+    rise = cycle;
+    restart_after_reset(1'b1);
+    gaps             = u_source.gap_pct;
+    u_source.gap_pct = 0;
+    u_source.send(item_data[item], item_user[item], item_last[item], accepted);
+    u_source.gap_pct = gaps;
+    if (accepted == rise) rising_beats++;
+    else
+      tb_error($sformatf("first beat held through reset taken in cycle %0d, i_rst_n rose in %0d",
+                         accepted, rise));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1152,6 +1250,7 @@ module rbl_tb_top
     bit           taken;
     bit           aligned;
     bit           held_armed;
+    bit           rising_armed;
     bit           completes;
     bit           next_completes;
     bit           skip[];
@@ -1170,6 +1269,7 @@ module rbl_tb_top
     full_armed     = 1'b0;
     aligned        = 1'b0;
     held_armed     = 1'b0;
+    rising_armed   = 1'b0;
     frames_started = 0;
     frames_done    = 0;
     start_cycle    = cycle;
@@ -1208,6 +1308,11 @@ module rbl_tb_top
               full_armed = 1'b1;
             end
             "held": held_armed = 1'b1;
+            "rising": begin
+              // the reset waits for a frame that can be held through it
+              if (can_hold(i)) rising_armed = 1'b1;
+              else next_reset++;
+            end
             default: reset_beat = $urandom_range(current_ns - 2, 1);
           endcase
         end
@@ -1224,7 +1329,7 @@ module rbl_tb_top
 
         cfg_item = -1;
         cfg_beat = -1;
-        if (cfg_mode != "between" && first_beat_due == 0 && !full_armed) begin
+        if (cfg_mode != "between" && first_beat_due == 0 && !full_armed && !rising_armed) begin
           cfg_item = pending_config(i, frame_items);
           if (cfg_item >= 0) begin
             skip[cfg_item] = 1'b1;
@@ -1249,7 +1354,10 @@ module rbl_tb_top
       next_completes = !completes && i + 1 < item_kind.size() && item_kind[i+1] == ITEM_BEAT
           && (item_last[i+1] || (state == FRAME_IDLE ? 1 : frame_beat + 2) == frame_ns - 1);
 
-      if (state == FRAME_IDLE && first_beat_due != 0) begin
+      if (rising_armed) begin
+        rising_armed = 1'b0;
+        reset_holding_first(i, accepted);
+      end else if (state == FRAME_IDLE && first_beat_due != 0) begin
         send_first_after_reset(i, accepted);
       end else if (state == FRAME_IDLE && cfg_item >= 0 && cfg_beat == 0) begin
         // The write meets the first beat, so this frame keeps the old values.
@@ -1353,7 +1461,8 @@ module rbl_tb_top
   assign busy = s_tvalid || frames_started > u_scoreboard.words_out;
 
   rbl_tb_port_check #(
-    .WATCHDOG (WATCHDOG_CYCLES)
+    .WATCHDOG           (WATCHDOG_CYCLES),
+    .READY_AT_RESET_END (1'b1)
   ) u_port_check (
     .i_clk      (clk),
     .i_rst_n    (rst_n),
@@ -1514,7 +1623,7 @@ module rbl_tb_top
     tb_info($sformatf("%0d reset (%s), %0d words lost, %0d cut inside the output", resets_done,
                       reset_mode, u_scoreboard.words_lost, u_scoreboard.partial_drops));
     tb_info($sformatf("%0d first beats in the first cycle out of reset", first_beats));
-    if (first_beats != first_beats_due || first_beats == 0)
+    if (first_beats != first_beats_due || (first_beats == 0 && reset_mode != "rising"))
       tb_error($sformatf("%0d first beats in the first cycle out of reset, %0d due", first_beats,
                          first_beats_due));
     if (reset_every == 0 && resets_done != 1)
@@ -1532,6 +1641,21 @@ module rbl_tb_top
       tb_error("the reset did not meet a full block");
     if (reset_mode == "mixed" && (full_statuses == 0 || u_scoreboard.partial_drops == 0))
       tb_error("the resets did not meet both a full block and an output packet");
+    if (reset_mode == "rising") begin
+      tb_info($sformatf(
+              "%0d resets with a first beat held, %0d offered before reset, %0d taken as i_rst_n rose, %0d checked as the first frame, %0d words of them out",
+              rising_resets,
+              rising_leads,
+              rising_beats,
+              u_scoreboard.held_frames,
+              u_scoreboard.held_out
+              ));
+      if (rising_beats != rising_resets || u_scoreboard.held_frames != rising_resets)
+        tb_error("a first beat held through reset was not taken as i_rst_n rose");
+      if (u_scoreboard.held_out == 0) tb_error("no word of a frame held through reset left the block");
+      if (rising_leads == 0) tb_error("no held first beat was offered before its reset");
+      if (u_input_check.fill_resets == 0) tb_error("no reset met a frame being filled");
+    end
     if (reset_mode == "held") begin
       tb_info($sformatf("%0d resets with a completing beat held, %0d of them inside the block",
                         held_resets, held_inside));
