@@ -10,8 +10,10 @@ import sys
 import numpy as np
 import pytest
 
-from decoder import STATUS_COUNT_LSB, STATUS_FALLBACK_BIT, STATUS_SELECTED_BIT, STATUS_VEC_LSB, Code, decode_llr
+from decoder import (STATUS_COUNT_LSB, STATUS_FALLBACK_BIT, STATUS_LEN_ERR_BIT, STATUS_SELECTED_BIT, STATUS_VEC_LSB,
+                     Code, decode_llr)
 from gen import CaseError, _check_intent, generate
+from ingest import unpack_beat
 from words import WordMaker, kind_subcode, kind_undecodable
 
 GEN = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "gen.py")
@@ -167,3 +169,30 @@ def test_selected_intent_is_checked():
     draft.expect = {"selected": True}
     with pytest.raises(CaseError, match="selected False"):
         _check_intent(draft, result, 0, "word")
+
+
+@pytest.mark.parametrize("build", ["255_239", "255_223"])
+def test_one_beat_frame_is_filled(build):
+    case = dict(CASE, build=build, words=[{"kind": "len_early", "count": 1, "short_by": 254, "errors": 0}])
+    stim, expected = generate(case)
+    code = Code(build, 0)
+    assert [line for line in stim if line.startswith("C")] == [f"C {code.eta_max} 255"]
+    beats = [line.split() for line in stim if line.startswith("B")]
+    assert len(beats) == 1 and beats[0][3] == "1"
+
+    # The beat followed by 254 symbols of zero LLRs, decoded at the reset settings
+    llr = np.zeros((1, 255, 8), dtype=np.int64)
+    llr[0, 0] = unpack_beat(int(beats[0][1], 16))
+    result = decode_llr(code, llr, 255, code.eta_max, [True])
+    header = next(line.split() for line in expected if line.startswith("W"))
+    assert header[2] == "255"
+    assert header[6] == f"{int(result.hard[0][0]):02X}" + "00" * 254
+
+    # Fill symbols tie at reliability zero, so R-bar is the first of them
+    assert header[7] == ",".join(f"{253 - rank:02X}" for rank in range(code.nsym))
+
+    output = [int(line.split()[1], 16) for line in expected if line.startswith("O")]
+    assert output[:-1] == result.output_tx()[0].tolist()
+    assert output[-1] == int(result.status[0])
+    assert (output[-1] >> STATUS_LEN_ERR_BIT) & 1
+    assert expected[-1].split()[1:3] == ["1", "1"] and expected[-1].split()[6] == "1"
