@@ -383,17 +383,24 @@ module rbl_lcc_top
 `ifndef SYNTHESIS
   // reset
   logic [1:0] reset_history_r;
+  logic       tlast_taken_r;
 
   always_ff @(posedge i_clk) begin
     reset_history_r <= {reset_history_r[0], i_rst_n};
+    tlast_taken_r   <= i_s_axis_tvalid && o_s_axis_tready && i_s_axis_tlast;
   end
 
   a_in_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_s_axis_tready && !o_m_axis_tvalid && !o_pready);
 
+  // A beat can be taken in the cycle in which i_rst_n rises. If it carries
+  // tlast, its fill symbols hold tready low from the next cycle.
+  a_ready_at_reset_rise :
+  assert property (@(posedge i_clk) i_rst_n && !reset_history_r[0] |-> o_s_axis_tready && o_pready);
+
   a_ready_after_reset :
   assert property (@(posedge i_clk)
-    i_rst_n && reset_history_r == 2'b01 |-> o_s_axis_tready && o_pready);
+    i_rst_n && reset_history_r == 2'b01 |-> o_pready && o_s_axis_tready == !tlast_taken_r);
 
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
