@@ -302,7 +302,8 @@ stage 4 and two cycles after it in stages 2 and 3. The re-encoder can be
 started again in the cycle after the interpolator's start at the earliest,
 which is the cycle in which the interpolator copies the re-encoder's results.
 Stage 1 is started by the first beat of a frame, which ingest accepts only
-when a word slot was free and stage 1 was IDLE in the previous cycle (4.4).
+in the cycle in which i_rst_n rises or when a word slot was free and stage 1
+was IDLE in the previous cycle (4.4).
 Words therefore move strictly in arrival order.
 
 The results handed from stage to stage are listed below.
@@ -383,7 +384,8 @@ would not shorten this wait.
 The allow flag falls only when ingest starts a word, so an allow seen in one
 cycle still holds in the next, and tready at a first beat follows allow one
 cycle late. This costs one cycle between frames. The ingest stage itself and
-every hand-off keep their timing.
+every hand-off keep their timing. The tready register is reset to 1,
+because reset leaves every slot free and stage 1 IDLE.
 
 The streamer reads ahead into a two-entry skid buffer and sends one beat in
 every cycle in which the sink is ready. Backpressure reaches the input as a

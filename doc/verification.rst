@@ -97,8 +97,8 @@ counters            counters and shadows probed in every cycle
 registers           every register, reset value, strobe, PSLVERR case and PPROT value,
                     snapshots and reads around increments
 reset_*             reset in idle, in a frame, in an output packet, with every slot full and
-                    repeatedly, each followed by a first beat and an APB access in the first
-                    cycle after reset
+                    repeatedly, each followed by a first beat and an APB access phase in the
+                    cycle after the one in which i_rst_n rises
 admit_edge          completing beats first offered 60, 3 and 1 cycles before, in and 1 cycle
                     after the cycle in which the admit window opens, normal and early tlast,
                     N_s 255 and 17 or 33
@@ -320,8 +320,8 @@ Unknown control outputs       o_s_axis_tready, o_m_axis_tvalid, o_m_axis_tlast, 
                               unknown value ends the run
 Reset                         tready, tvalid and pready low in reset after its first edge
 Registers after reset         STATUS, ETA, NS, BUILD_CODE and BUILD_FIELD at their reset
-                              values after each reset, the first read in the first cycle
-                              out of reset
+                              values after each reset, the access phase of the first read
+                              in the cycle after the one in which i_rst_n rises
 Beat comparison               every output beat (tdata, tuser, tlast) of both passes
                               equals the model's, with no missing or extra beat
 Stable output                 tdata, tuser and tlast held while tvalid is high and
