@@ -231,8 +231,10 @@ Completing input beat and a status beat             both counters increment
 The block has one reset, which clears every codeblock in flight, the
 counters and the registers. In every cycle in which i_rst_n is low,
 o_s_axis_tready, o_m_axis_tvalid and o_pready are low, so no port accepts or
-offers a transfer. tready is high already in the cycle in which i_rst_n
-rises. In the first cycle after i_rst_n has been sampled high, tready is
-high, the input stream may accept a first beat and an APB access completes
-normally. A reset in the middle of a codeblock loses it, its
-pending completion and the beats already accepted.
+offers a transfer. In the cycle in which i_rst_n rises, tready and o_pready
+are high, and a beat offered in that cycle is accepted and starts a
+codeblock. tready then follows section 2 (after a first beat with tlast it is
+low for the fill beats from the next cycle). An APB access whose setup phase
+is sampled with i_rst_n high completes normally, and the earliest such setup
+phase is in the cycle in which i_rst_n rises. A reset in the middle of a
+codeblock loses it, its pending completion and the beats already accepted.
