@@ -304,8 +304,9 @@ module rbl_gls_tb;
   assign busy = s_tvalid === 1'b1 || words_in > words_out;
 
   rbl_tb_port_check #(
-    .WATCHDOG   (4 * WORD_PERIOD),
-    .MAX_CYCLES (100_000)
+    .WATCHDOG           (4 * WORD_PERIOD),
+    .MAX_CYCLES         (100_000),
+    .READY_AT_RESET_END (1'b1)
   ) u_port_check (
     .i_clk      (clk),
     .i_rst_n    (rst_n),
