@@ -213,7 +213,7 @@ module rbl_scoreboard
       tb_error($sformatf("word %0d held through reset taken in cycle %0d, i_rst_n rose in %0d",
                          input_tag.size(), cycle, held_cycle));
     if (eta != ETA_MAX || ns != 255)
-      tb_error($sformatf("word %0d held through reset expects ETA %0d N_s %0d, not the reset values",
+      tb_error($sformatf("word %0d held through reset expects ETA %0d N_s %0d, not reset values",
                          input_tag.size(), eta, ns));
   endfunction
 

@@ -274,9 +274,9 @@ module rbl_tb_top
       tb_error($sformatf("unknown +edge_mode=%s", edge_mode));
     if (reset_mode != "" && reset_mode != "idle" && reset_mode != "frame" && reset_mode != "output"
         && reset_mode != "full" && reset_mode != "mixed" && reset_mode != "held"
-        && reset_mode != "rising")
+        && reset_mode != "rising" && reset_mode != "rising_full")
       tb_error($sformatf("unknown +reset_mode=%s", reset_mode));
-    if (reset_mode == "rising" && src_wobble)
+    if ((reset_mode == "rising" || reset_mode == "rising_full") && src_wobble)
       tb_error("+src_wobble would change a beat held through reset in the cycle it is taken");
   endtask
 
@@ -781,6 +781,8 @@ module rbl_tb_top
   int rising_lengths[4] = '{1, 3, 2, 6};
   int rising_resets     = 0;
   int rising_leads      = 0;
+  int rising_refused    = 0;
+  int rising_full       = 0;
   int rising_beats      = 0;
 
   // A one-beat frame that the model decoded with the reset values of ETA and
@@ -798,11 +800,19 @@ module rbl_tb_top
     return u_input_check.rise_cycle();
   endfunction
 
+  // First frame of a run of frames that can be held. The sink is held from
+  // there until the block refuses one of them.
+  function automatic bit starts_run(input int item, input int previous);
+    return can_hold(item) && (previous < 0 || !can_hold(previous));
+  endfunction
+
   // Offers the first beat of a one-beat frame, keeps it on the bus through a
   // reset and expects it taken in the cycle in which i_rst_n rises. Before
   // the reset the beat waits only in cycles in which the ready rules hold
-  // tready low, some of them at random, none or all, in turn.
-  task automatic reset_holding_first(input int item, output int unsigned accepted);
+  // tready low, some of them at random, none or all, in turn. A beat that
+  // the block has just refused for a full block goes into reset at once.
+  task automatic reset_holding_first(input int item, input bit refused,
+                                     output int unsigned accepted);
     int          lead;
     int          length;
     int          gaps;
@@ -816,14 +826,19 @@ module rbl_tb_top
       1: lead = 0;
       default: ;
     endcase
+    if (refused) lead = 0;
     length = rising_lengths[rising_resets%4];
     rising_resets++;
     if (lead > 0) rising_leads++;
+    if (refused) rising_refused++;
+    if (u_scoreboard.words_in_flight(cycle) >= SLOT_COUNT) rising_full++;
     tb_info($sformatf(
-            "reset in cycle %0d for %0d cycles, first beat offered %0d cycles before, %0d frames in, %0d words out",
+            "reset in cycle %0d for %0d cycles, first beat %0s %0d cycles before, %0d words in flight, %0d frames in, %0d words out",
             cycle + lead,
             length,
-            lead,
+            refused ? "refused" : "offered",
+            refused ? 4 * WORD_PERIOD : lead,
+            u_scoreboard.words_in_flight(cycle),
             frames_started,
             u_scoreboard.words_out
             ));
@@ -1251,6 +1266,7 @@ module rbl_tb_top
     bit           aligned;
     bit           held_armed;
     bit           rising_armed;
+    bit           refuse_armed;
     bit           completes;
     bit           next_completes;
     bit           skip[];
@@ -1270,6 +1286,7 @@ module rbl_tb_top
     aligned        = 1'b0;
     held_armed     = 1'b0;
     rising_armed   = 1'b0;
+    refuse_armed   = 1'b0;
     frames_started = 0;
     frames_done    = 0;
     start_cycle    = cycle;
@@ -1295,7 +1312,8 @@ module rbl_tb_top
 
       // first beat of a frame
       if (state == FRAME_IDLE) begin
-        if (reset_mode != "" && frames_started == next_reset && !full_armed && reset_beat < 0) begin
+        if (reset_mode != "" && frames_started == next_reset && !full_armed && !refuse_armed
+            && reset_beat < 0) begin
           case (next_reset_kind())
             "idle": begin
               wait (u_scoreboard.words_out >= frames_started);
@@ -1313,6 +1331,14 @@ module rbl_tb_top
               if (can_hold(i)) rising_armed = 1'b1;
               else next_reset++;
             end
+            "rising_full": begin
+              if (starts_run(i, frames_started > 0 ? frame_first : -1)) begin
+                u_sink.hold(1'b1);
+                refuse_armed = 1'b1;
+              end else begin
+                next_reset++;
+              end
+            end
             default: reset_beat = $urandom_range(current_ns - 2, 1);
           endcase
         end
@@ -1329,7 +1355,8 @@ module rbl_tb_top
 
         cfg_item = -1;
         cfg_beat = -1;
-        if (cfg_mode != "between" && first_beat_due == 0 && !full_armed && !rising_armed) begin
+        if (cfg_mode != "between" && first_beat_due == 0 && !full_armed && !rising_armed
+            && !refuse_armed) begin
           cfg_item = pending_config(i, frame_items);
           if (cfg_item >= 0) begin
             skip[cfg_item] = 1'b1;
@@ -1356,7 +1383,19 @@ module rbl_tb_top
 
       if (rising_armed) begin
         rising_armed = 1'b0;
-        reset_holding_first(i, accepted);
+        reset_holding_first(i, 1'b0, accepted);
+      end else if (state == FRAME_IDLE && refuse_armed && !can_hold(i)) begin
+        tb_error("a frame that cannot be held came before the block was full");
+        refuse_armed = 1'b0;
+        u_sink.hold(1'b0);
+        u_source.send(item_data[i], item_user[i], item_last[i], accepted);
+      end else if (state == FRAME_IDLE && refuse_armed) begin
+        u_source.send_within(item_data[i], item_user[i], item_last[i], 4 * WORD_PERIOD, taken,
+                             accepted);
+        if (!taken) begin
+          refuse_armed = 1'b0;
+          reset_holding_first(i, 1'b1, accepted);
+        end
       end else if (state == FRAME_IDLE && first_beat_due != 0) begin
         send_first_after_reset(i, accepted);
       end else if (state == FRAME_IDLE && cfg_item >= 0 && cfg_beat == 0) begin
@@ -1444,6 +1483,10 @@ module rbl_tb_top
     end
     if (full_armed) begin
       tb_info("stimulus ended before the input filled, sink released");
+      u_sink.hold(1'b0);
+    end
+    if (refuse_armed) begin
+      tb_error("stimulus ended before a held frame was refused for a full block");
       u_sink.hold(1'b0);
     end
     u_source.idle(0);
@@ -1623,7 +1666,8 @@ module rbl_tb_top
     tb_info($sformatf("%0d reset (%s), %0d words lost, %0d cut inside the output", resets_done,
                       reset_mode, u_scoreboard.words_lost, u_scoreboard.partial_drops));
     tb_info($sformatf("%0d first beats in the first cycle out of reset", first_beats));
-    if (first_beats != first_beats_due || (first_beats == 0 && reset_mode != "rising"))
+    if (first_beats != first_beats_due
+        || (first_beats == 0 && reset_mode != "rising" && reset_mode != "rising_full"))
       tb_error($sformatf("%0d first beats in the first cycle out of reset, %0d due", first_beats,
                          first_beats_due));
     if (reset_every == 0 && resets_done != 1)
@@ -1641,21 +1685,30 @@ module rbl_tb_top
       tb_error("the reset did not meet a full block");
     if (reset_mode == "mixed" && (full_statuses == 0 || u_scoreboard.partial_drops == 0))
       tb_error("the resets did not meet both a full block and an output packet");
-    if (reset_mode == "rising") begin
+    if (reset_mode == "rising" || reset_mode == "rising_full") begin
       tb_info($sformatf(
-              "%0d resets with a first beat held, %0d offered before reset, %0d taken as i_rst_n rose, %0d checked as the first frame, %0d words of them out",
+              "%0d resets with a first beat held, %0d offered and %0d refused before reset, %0d with %0d or more words in flight, %0d taken as i_rst_n rose, %0d checked as the first frame, %0d words of them out",
               rising_resets,
               rising_leads,
+              rising_refused,
+              rising_full,
+              SLOT_COUNT,
               rising_beats,
               u_scoreboard.held_frames,
               u_scoreboard.held_out
               ));
       if (rising_beats != rising_resets || u_scoreboard.held_frames != rising_resets)
         tb_error("a first beat held through reset was not taken as i_rst_n rose");
-      if (u_scoreboard.held_out == 0) tb_error("no word of a frame held through reset left the block");
+      if (u_scoreboard.held_out == 0)
+        tb_error("no word of a frame held through reset left the block");
+    end
+    if (reset_mode == "rising") begin
       if (rising_leads == 0) tb_error("no held first beat was offered before its reset");
       if (u_input_check.fill_resets == 0) tb_error("no reset met a frame being filled");
     end
+    if (reset_mode == "rising_full"
+        && (rising_refused != rising_resets || rising_full != rising_resets))
+      tb_error("a held first beat went into reset without a full block refusing it");
     if (reset_mode == "held") begin
       tb_info($sformatf("%0d resets with a completing beat held, %0d of them inside the block",
                         held_resets, held_inside));
