@@ -52,7 +52,8 @@ Input ready                     tready low only in reset, fill, pacing and frame
                                 and frame-end cycle
 Ready from a register           tready never changes inside a cycle, and once high it
                                 stays high until a beat is accepted
-Reset                           no transfer accepted or offered while i_rst_n is low
+Reset                           no transfer accepted or offered while i_rst_n is low, and
+                                tready high in the cycle in which i_rst_n rises
 APB ready                       o_pready high in every cycle with i_rst_n high
 Counters                        the six counters and their shadows equal the model's
                                 counts at the end, and at every probe under traffic
@@ -99,6 +100,12 @@ registers           every register, reset value, strobe, PSLVERR case and PPROT 
 reset_*             reset in idle, in a frame, in an output packet, with every slot full and
                     repeatedly, each followed by a first beat and an APB access phase in the
                     cycle after the one in which i_rst_n rises
+reset_rising        six resets of 1, 3, 2 or 6 cycles after frame ends, fills and pending
+                    completions, each holding the first beat of a one-beat frame (N_s 255,
+                    ETA_MAX) on the bus from cycles in which tready must be low, which must
+                    be taken in the cycle in which i_rst_n rises and leave with len_err
+reset_rising_full   four resets, each with a one-beat frame held through it after the block
+                    refused it for four word periods with every slot full
 admit_edge          completing beats first offered 60, 3 and 1 cycles before, in and 1 cycle
                     after the cycle in which the admit window opens, normal and early tlast,
                     N_s 255 and 17 or 33
@@ -254,7 +261,9 @@ Plusarg                                  Effect
 +reg_test, +snap_align                   register map test, aligned snapshot probes
 +cfg_mode=                               where ETA and NS writes land
 +reset_after=, +reset_mode=, +reset_*    resets in traffic, ``held`` with a waiting
-                                         completing beat
+                                         completing beat, ``rising`` and ``rising_full``
+                                         with a first beat held through reset (not with
+                                         +src_wobble)
 +reset_in=drop                           fail unless a reset met a frame dropping beats
 +reset_snapshot                          snapshot before each reset in traffic, and fail
                                          unless one of all-nonzero counters is followed by
@@ -318,7 +327,8 @@ Unknown control outputs       o_s_axis_tready, o_m_axis_tvalid, o_m_axis_tlast, 
                               and o_pslverr are 0 or 1 at every falling edge from the
                               first cycle with i_rst_n high to the end, and the first
                               unknown value ends the run
-Reset                         tready, tvalid and pready low in reset after its first edge
+Reset                         tready, tvalid and pready low in reset after its first edge,
+                              and tready high in the cycle in which i_rst_n rises
 Registers after reset         STATUS, ETA, NS, BUILD_CODE and BUILD_FIELD at their reset
                               values after each reset, the access phase of the first read
                               in the cycle after the one in which i_rst_n rises
