@@ -783,19 +783,23 @@ Soft-output Viterbi decoder:
 ## What was run
 
 This state was checked by `.ci/run` on a clean clone with an empty HOME at
-commit e8f94f9, ahead of the commits that changed only documents. It ran `make lint` (format check, Verilator and slang on both
-Reed-Solomon builds, the BCH decoder and the soft-output Viterbi decoder),
-`make elab`, `make formal` (the slot scheduler proofs and the soft-output
-Viterbi proofs, all pass, and the four runs that must fail do), `make test`
-(187 passed, and the known failures `gain_fixed_point_255_239`,
-`gain_fixed_point_sova` and `bch_fallback_remainder`), `make coverage` (the
-three blocks at 100% / 100% with their exclusions, 18 of 18, 41 of 41 and
-71 of 71 cover points) and `make mutants` (86 killed and 11 survivors that
-the table marks equivalent or waived, of 97, pass). The steps took 11, 18,
-313, 392, 202 and 523 s of wall time on 8 cores beside two layout runs, and
-about 99 minutes of processor time, so a 2-core machine needs about 50
-minutes, above the 30-minute aim. Each mutant's copy and build are removed
-once its verdict is written, so a full table needs a few megabytes.
+commit 3286380. The commit after it changes only this section. It ran
+`make lint` (format check, Verilator and slang on both Reed-Solomon builds,
+the BCH decoder and the soft-output Viterbi decoder), `make elab`,
+`make formal` (the slot scheduler proofs and the soft-output Viterbi proofs,
+all pass, and the four runs that must fail do), `make test` (192 passed, and
+the known failures `gain_fixed_point_255_239`, `gain_fixed_point_sova` and
+`bch_fallback_remainder`), `make coverage` (the three blocks at 100% / 100%
+with their exclusions, 18 of 18, 41 of 41 and 71 of 71 cover points) and
+`make mutants` (86 killed and 11 survivors that the table marks equivalent
+or waived, of 97, pass). The steps took 13, 24, 372, 370, 167 and 455 s of
+wall time on 8 cores, and about 140 minutes of processor time, so a 2-core
+machine needs about 70 minutes, above the 30-minute aim. Each mutant's copy
+and build are removed once its verdict is written, so a full table needs a
+few megabytes. `make synth BUILDS=255_239` and `make gls` ran on the RTL
+and gate-level testbench of this state, and both passes were bit-exact
+(5 of 5 words, no unknown bit). No RTL change of this state reaches
+synthesis, so no layout was run for it.
 
 `make synth-sova` and `make gls-sova` ran on the RTL of this state except
 the idle status fix of `rbl_sova_ingest` and `rbl_sova_output` (DR-S8), and
