@@ -448,16 +448,6 @@ module rbl_sova_scoreboard
     return int'(stream_tlast_cycle[stream] - stream_first_cycle[stream]) + 1;
   endfunction
 
-  // Per-rate results of report_rates
-  bit  rate_present[RATE_COUNT];
-  bit  rate_measured[RATE_COUNT];
-  real rate_least[RATE_COUNT];
-  int  rate_margin[RATE_COUNT];
-
-  function automatic string rate_text(int rate);
-    return RATE_TEXT[rate];
-  endfunction
-
   function automatic string rate_names(bit mask[RATE_COUNT]);
     string text;
     text = "";
@@ -471,20 +461,28 @@ module rbl_sova_scoreboard
   endfunction
 
   // Every measurable stream against its steps plus the allowances for its ends
-  // and its slips. A stream over the bound is an error when check is set.
+  // and its slips. With check set, a stream over its bound and a rate of the
+  // case without a measured stream are errors.
   function automatic void report_rates(int end_cycles, int slip_cycles, bit check);
+    bit  present [RATE_COUNT];
+    bit  measured[RATE_COUNT];
+    bit  checked [RATE_COUNT];
     int  steps;
     int  cycles;
     int  bound;
     int  margin;
+    int  least_margin;
     real value;
-    foreach (rate_present[r]) begin
-      rate_present[r]  = 1'b0;
-      rate_measured[r] = 1'b0;
+    real worst;
+    foreach (present[r]) begin
+      present[r]  = 1'b0;
+      measured[r] = 1'b0;
     end
+    worst        = -1.0;
+    least_margin = 0;
 
     for (int s = 0; s < stream_count; s++) begin
-      rate_present[stream_rate[s]] = 1'b1;
+      present[stream_rate[s]] = 1'b1;
       cycles = span_cycles(s);
       if (cycles < 0) continue;
       steps  = stream_map_count[s];
@@ -505,12 +503,22 @@ module rbl_sova_scoreboard
       if (check && margin < 0)
         tb_error($sformatf("stream %0d rate %s: %0d steps took %0d cycles, at most %0d allowed", s,
                            RATE_TEXT[stream_rate[s]], steps, cycles, bound));
-      if (!rate_measured[stream_rate[s]] || value < rate_least[stream_rate[s]])
-        rate_least[stream_rate[s]] = value;
-      if (!rate_measured[stream_rate[s]] || margin < rate_margin[stream_rate[s]])
-        rate_margin[stream_rate[s]] = margin;
-      rate_measured[stream_rate[s]] = 1'b1;
+      if (worst < 0.0 || margin < least_margin) least_margin = margin;
+      if (worst < 0.0 || value < worst) worst = value;
+      measured[stream_rate[s]] = 1'b1;
     end
+
+    foreach (present[r]) begin
+      checked[r] = check && present[r];
+      if (checked[r] && !measured[r])
+        tb_error($sformatf("throughput check requested but no stream of rate %s measurable",
+                           RATE_TEXT[r]));
+    end
+    tb_info($sformatf("throughput measured at rates %s, checked at rates %s", rate_names(measured),
+                      rate_names(checked)));
+    if (worst >= 0.0)
+      tb_info($sformatf("throughput %0.4f steps per cycle, least margin %0d cycles", worst,
+                        least_margin));
   endfunction
 
 endmodule

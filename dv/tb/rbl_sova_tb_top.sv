@@ -687,10 +687,6 @@ module rbl_sova_tb_top
   // Results
   // ===========================================================================
   task automatic report_measurements(input bit latency_checked);
-    real worst;
-    int  margin;
-    bit  checked_rates[RATE_COUNT];
-
     tb_info($sformatf("beats out %0d, LLRs owed max %0d, sink ready %0d of %0d cycles",
                       u_scoreboard.beats_out, u_scoreboard.owed_max, u_sink.ready_cycles,
                       u_sink.active_cycles));
@@ -706,25 +702,6 @@ module rbl_sova_tb_top
 
     // Throughput of every rate in the case
     u_scoreboard.report_rates(TPUT_END_CYCLES, TPUT_SLIP_CYCLES, tput_check);
-    foreach (checked_rates[r]) checked_rates[r] = tput_check && u_scoreboard.rate_present[r];
-    worst  = -1.0;
-    margin = 0;
-    foreach (u_scoreboard.rate_measured[r]) begin
-      if (u_scoreboard.rate_measured[r]) begin
-        if (worst < 0.0 || u_scoreboard.rate_margin[r] < margin)
-          margin = u_scoreboard.rate_margin[r];
-        if (worst < 0.0 || u_scoreboard.rate_least[r] < worst) worst = u_scoreboard.rate_least[r];
-      end else if (checked_rates[r]) begin
-        tb_error($sformatf("throughput check requested but no stream of rate %s measurable",
-                           u_scoreboard.rate_text(r)));
-      end
-    end
-    tb_info($sformatf("throughput measured at rates %s, checked at rates %s",
-                      u_scoreboard.rate_names(u_scoreboard.rate_measured),
-                      u_scoreboard.rate_names(checked_rates)));
-    if (worst >= 0.0)
-      tb_info($sformatf("throughput %0.4f steps per cycle, least margin %0d cycles", worst,
-                        margin));
 
     if (resets_done > 0)
       tb_info($sformatf("%0d resets, %0d first beats and %0d accesses in the first cycles out",
