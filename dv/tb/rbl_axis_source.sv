@@ -147,7 +147,12 @@ module rbl_axis_source #(
   task automatic send(input logic [DATA_W-1:0] data, input logic [TAG_W-1:0] user, input logic last,
                       output int unsigned cycle);
     if (gap_pct > 0 && draw(99, 0) < gap_pct) idle(draw(gap_max, 1));
+    send_now(data, user, last, cycle);
+  endtask
 
+  // As send, without the random gap before the beat
+  task automatic send_now(input logic [DATA_W-1:0] data, input logic [TAG_W-1:0] user,
+                          input logic last, output int unsigned cycle);
     offer(data, user, last);
     forever begin
       @(negedge i_clk);

@@ -815,7 +815,6 @@ module rbl_tb_top
                                      output int unsigned accepted);
     int          lead;
     int          length;
-    int          gaps;
     int unsigned rise;
     bit          taken;
 
@@ -865,10 +864,7 @@ module rbl_tb_top
     u_host.apply_reset(length, REG_ETA, 32'h0, 1'b1);
     rise = cycle;
     restart_after_reset(1'b1);
-    gaps             = u_source.gap_pct;
-    u_source.gap_pct = 0;
-    u_source.send(item_data[item], item_user[item], item_last[item], accepted);
-    u_source.gap_pct = gaps;
+    u_source.send_now(item_data[item], item_user[item], item_last[item], accepted);
     if (accepted == rise) rising_beats++;
     else
       tb_error($sformatf("first beat held through reset taken in cycle %0d, i_rst_n rose in %0d",
@@ -1002,7 +998,6 @@ module rbl_tb_top
 
   task automatic send_aligned(input int item, output int unsigned accepted);
     int          offset;
-    int          gaps;
     int          seen;
     int unsigned previous;
 
@@ -1013,16 +1008,13 @@ module rbl_tb_top
     frame_snapshot = (frame_turn % 2 == 0);
     offset         = (frame_turn / 2) % 3 - 1;
     frame_turn++;
-    gaps             = u_source.gap_pct;
-    u_source.gap_pct = 0;
     fork
       aligned_access(frame_snapshot, CNT_FRAMES_IN, frame_access, frame_data, frame_error);
       begin
         u_source.idle(offset + 1);
-        u_source.send(item_data[item], item_user[item], item_last[item], accepted);
+        u_source.send_now(item_data[item], item_user[item], item_last[item], accepted);
       end
     join
-    u_source.gap_pct = gaps;
     seen = int'(accepted) - int'(frame_access);
     if (seen >= -1 && seen <= 1) begin
       if (frame_snapshot) frame_snap_meets[seen+1]++;
@@ -1229,12 +1221,8 @@ module rbl_tb_top
 
   // The first beat after a reset goes in the first cycle out of reset
   task automatic send_first_after_reset(input int item, output int unsigned accepted);
-    int gaps;
-    gaps             = u_source.gap_pct;
-    u_source.gap_pct = 0;
     u_source.idle(1);
-    u_source.send(item_data[item], item_user[item], item_last[item], accepted);
-    u_source.gap_pct = gaps;
+    u_source.send_now(item_data[item], item_user[item], item_last[item], accepted);
     if (accepted != first_beat_due)
       tb_error($sformatf("first beat after reset taken in cycle %0d, first cycle out of reset %0d",
                          accepted, first_beat_due));
@@ -1256,7 +1244,6 @@ module rbl_tb_top
     int           cfg_item;
     int           cfg_beat;
     int           reset_beat;
-    int           gaps;
     int unsigned  accepted;
     int unsigned  start_cycle;
     bit           completing;
@@ -1404,11 +1391,8 @@ module rbl_tb_top
           configure_ordered(item_value[cfg_item] / 256, item_value[cfg_item] % 256,
                             cfg_moves % 2 == 1);
         join_none
-        gaps             = u_source.gap_pct;
-        u_source.gap_pct = 0;
         u_source.idle(1);
-        u_source.send(item_data[i], item_user[i], item_last[i], accepted);
-        u_source.gap_pct = gaps;
+        u_source.send_now(item_data[i], item_user[i], item_last[i], accepted);
         if (accepted == u_apb.last_cycle) cfg_meets++;
         cfg_moves++;
         cfg_item = -1;
