@@ -783,7 +783,11 @@ Soft-output Viterbi decoder:
 ## What was run
 
 This state was checked by `.ci/run` on a clean clone with an empty HOME at
-commit 3286380. The commit after it changes only this section. It ran
+commit 3286380. The commits after it change this section and two testbench
+reductions of no effect on the checks (the SOVA throughput report and a
+gapless send task of the AXI4-Stream source), after which the six SOVA
+throughput and rate cases and 47 Reed-Solomon, BCH and SOVA cases on the
+changed paths passed again with unchanged figures. It ran
 `make lint` (format check, Verilator and slang on both Reed-Solomon builds,
 the BCH decoder and the soft-output Viterbi decoder), `make elab`,
 `make formal` (the slot scheduler proofs and the soft-output Viterbi proofs,
